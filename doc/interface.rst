@@ -1,0 +1,985 @@
+Saguenay-TAS interface specification
+=====================================
+
+``sag_top`` is a time-aware scheduling engine for an eight-port 1 Gb/s TSN
+switch. You load up to 256 periodic stream descriptors over APB4 and commit
+the list. The block validates the list, sorts it, places every instance of
+every stream by greedy first fit on an 8 ms hypercycle of 256 ns slots,
+compiles one gate control list per port and the ingress filter table into
+shadow banks, and switches every bank to active in one clock cycle at a PTP
+cycle boundary that you choose. From then on each port drives its eight gate
+states and the MAC merge hold request from PTP time, transmission selection
+starts only frames that fit, and the ingress filter polices stream frames
+against the same schedule.
+
+This document states what is seen at the ports and registers. Every number
+that a test needs is given here once.
+
+Parameters and constants
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``PORTS``
+     - 8 (2 to 8 legal)
+     - ports, each with 8 traffic classes
+   * - ``STREAMS``
+     - 256 (16 to 256, a power of two)
+     - descriptor entries
+   * - ``GCL_DEPTH``
+     - 256
+     - gate control list entries per port
+   * - ``SLOT_NS``
+     - 256
+     - slot length in ns
+   * - ``CYCLE_NS``
+     - 8,000,000
+     - hypercycle length in ns
+   * - ``SLOTS``
+     - 31,250
+     - slots per hypercycle
+   * - ``OCC_WORDS``
+     - 489
+     - occupancy words per port, word 488 holds slots 31,232 to 31,249
+   * - ``TIME_LEAD``
+     - 8
+     - cycles by which the PTP time input leads the gate outputs
+   * - ``MAX_INST``
+     - 16
+     - instances of a 500 us stream per hypercycle
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk`` (533 MHz, 1.876 ns), and one synchronous
+active-low reset, ``i_rst_n``, which covers the whole block. While
+``i_rst_n`` is low, ``o_pready`` is low and every filter channel's
+``o_flt_req_ready`` is low, so no transfer is accepted. After reset
+every control register holds its reset value, no schedule is active, each
+port drives its default gate-state register with hold released, and an APB
+transfer is accepted in the first cycle after ``i_rst_n`` rises. RAM contents
+are never relied upon after reset. The filter counter RAM is cleared by a
+sweep of ``STREAMS`` cycles after reset, and only the filter channels stay
+not ready during the sweep.
+
+Top-level ports
+---------------
+
+Packed types are defined in ``sag_pkg``. ``[P]`` marks a packed array with one
+element per port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - byte strobes, must be ``4'hf`` on writes
+   * - ``i_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``o_prdata``
+     - out
+     - 32
+     - read data
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, OR of enabled ``IRQ_STATUS`` bits
+   * - ``i_ptp_sec``
+     - in
+     - 48
+     - PTP seconds that will hold at the outputs ``TIME_LEAD`` cycles later
+   * - ``i_ptp_ns``
+     - in
+     - 32
+     - PTP nanoseconds of the same instant, 0 to 999,999,999
+   * - ``i_ptp_valid``
+     - in
+     - 1
+     - time is valid
+   * - ``o_gate_state``
+     - out
+     - [P] 8
+     - gate state per class, 1 is open
+   * - ``o_hold``
+     - out
+     - [P] 1
+     - MAC merge hold request, 1 holds preemptable traffic
+   * - ``o_cur_slot``
+     - out
+     - 15
+     - slot of the current output cycle, 0 to 31,249
+   * - ``o_cur_slot_valid``
+     - out
+     - 1
+     - ``o_cur_slot`` is valid (time synchronized, not in safe state)
+   * - ``i_q_valid``
+     - in
+     - [P] 8
+     - queue head present, per class
+   * - ``i_q_len``
+     - in
+     - [P][8] 11
+     - frame bytes of each queue head (64 to 1,522)
+   * - ``o_q_pop``
+     - out
+     - [P] 8
+     - one-hot, starts the head frame of that class
+   * - ``o_tx_express``
+     - out
+     - [P] 1
+     - the frame started by ``o_q_pop`` goes to the express channel
+   * - ``i_mm_exp_busy``
+     - in
+     - [P] 1
+     - MAC merge express channel busy
+   * - ``i_mm_pre_busy``
+     - in
+     - [P] 1
+     - MAC merge preemptable channel holds an unfinished frame
+   * - ``i_flt_req_valid``
+     - in
+     - [P] 1
+     - filter request valid
+   * - ``o_flt_req_ready``
+     - out
+     - [P] 1
+     - filter request accepted
+   * - ``i_flt_req``
+     - in
+     - [P] ``flt_req_t``
+     - match, stream handle, class, length, SFD ns timestamp
+   * - ``o_flt_rsp_valid``
+     - out
+     - [P] 1
+     - filter response valid, one cycle
+   * - ``o_flt_rsp``
+     - out
+     - [P] ``flt_rsp_t``
+     - pass, reason, egress mask, class, eligibility slot per port
+
+APB4 access
+-----------
+
+Every register is 32 bits wide. A write with ``i_pstrb`` other than ``4'hf``
+completes with ``o_pslverr`` and changes nothing. Register accesses complete
+without wait states. Accesses to the descriptor window and writes to
+``RB_ADDR`` insert wait states, at most 8 for the descriptor window and at
+most 40 for ``RB_ADDR``. A refused access completes with ``o_pslverr``,
+changes nothing, and writes its reason to ``APB_ERR``.
+
+.. list-table:: APB refusal reasons (``APB_ERR``)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - ``ERR_BUSY``
+     - descriptor read or write, commit, or GCL, filter table or record read-back while a commit is computed
+   * - 2
+     - ``ERR_PENDING``
+     - descriptor write or commit (other than a cancel) while a switch is pending
+   * - 3
+     - ``ERR_ADDR``
+     - unmapped address, or write to a read-only register
+   * - 4
+     - ``ERR_CANCEL``
+     - cancel with no pending switch, or after the switch was decided
+   * - 5
+     - ``ERR_STRB``
+     - write with partial byte strobes
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5341_4701
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] partial policy
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x0000_0008
+     - [0] busy, [1] pending, [2] active, [3] stale, [4] safe, [5] synced,
+       [6] holdover, [7] sweeping, [8] decided, [23:16] last result code
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 
+     - [1:0] mode (0 full, 1 add, 2 remove, 3 cancel), [15:8] stream index,
+       [31:16] generation. The write starts the commit.
+   * - 0x010
+     - ``COMMIT_CRC``
+     - RW
+     - 0
+     - CRC-32 of the descriptor list
+   * - 0x014
+     - ``CHANGE_NS``
+     - RW
+     - 0
+     - change time, ns [29:0]
+   * - 0x018
+     - ``CHANGE_SEC_LO``
+     - RW
+     - 0
+     - change time, seconds [31:0]
+   * - 0x01C
+     - ``CHANGE_SEC_HI``
+     - RW
+     - 0
+     - change time, seconds [47:32] in [15:0]
+   * - 0x020
+     - ``LAST_GEN``
+     - RO
+     - 0
+     - [15:0] last accepted generation
+   * - 0x024
+     - ``FAULT``
+     - RO
+     - 0
+     - [7:0] first fault code of the last rejected commit, [23:16] its index
+   * - 0x028
+     - ``FAULT_CLASSES``
+     - RW1C
+     - 0
+     - bit k set when fault code k was found, sticky
+   * - 0x02C
+     - ``COMMIT_CYCLES``
+     - RO
+     - 0
+     - cycles from the ``COMMIT`` write to ready or rejection of the last commit
+   * - 0x030
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] commit ready, [1] commit rejected, [2] switched, [3] late switch,
+       [4] safe state entered, [5] stream blocked
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables for ``IRQ_STATUS``
+   * - 0x038
+     - ``APB_ERR``
+     - RO
+     - 0
+     - [7:0] reason of the last refused access
+   * - 0x040
+     - ``PORT_ENABLE``
+     - RW
+     - 0xFF
+     - [7:0] enabled ports
+   * - 0x048
+     - ``ARRIVAL_EARLY``
+     - RW
+     - 500
+     - [15:0] ns
+   * - 0x04C
+     - ``ARRIVAL_LATE``
+     - RW
+     - 500
+     - [15:0] ns
+   * - 0x050
+     - ``FWD_LATENCY``
+     - RW
+     - 1,000
+     - [15:0] ns
+   * - 0x054
+     - ``START_GUARD``
+     - RW
+     - 64
+     - [10:0] ns
+   * - 0x058
+     - ``HOLD_ADVANCE``
+     - RW
+     - 1,024
+     - [15:0] ns, 64 or more
+   * - 0x05C
+     - ``SWITCH_MARGIN``
+     - RW
+     - 65,536
+     - [22:0] ns, 4,096 to 4,000,000
+   * - 0x060
+     - ``BASE_NS``
+     - RW
+     - 0
+     - [29:0] hypercycle base, below 1,000,000,000. A write starts a resynchronization.
+   * - 0x064
+     - ``NOMINAL_INC``
+     - RW
+     - 0x01E0_418A
+     - ns per cycle, 8 integer and 24 fraction bits (1.876 ns)
+   * - 0x068
+     - ``INC_RANGE``
+     - RW
+     - 0x0000_0301
+     - [7:0] minimum, [15:8] maximum ns per cycle
+   * - 0x06C
+     - ``HOLDOVER``
+     - RW
+     - 533,000
+     - cycles of holdover before the safe state
+   * - 0x070
+     - ``BLOCK_THRESHOLD``
+     - RW
+     - 16
+     - [7:0] violations that block a stream, 0 never blocks
+   * - 0x074
+     - ``UNBLOCK``
+     - WO
+     - 
+     - [7:0] stream index whose block and violation count are cleared
+   * - 0x078
+     - ``LATE_COUNT``
+     - RO
+     - 0
+     - switches later than their change time
+   * - 0x07C
+     - ``STEP_COUNT``
+     - RO
+     - 0
+     - resynchronizations caused by time steps
+   * - 0x080
+     - ``SWITCH_COUNT``
+     - RO
+     - 0
+     - bank switches
+   * - 0x084
+     - ``RB_ADDR``
+     - RW
+     - 0
+     - [31:28] target, [26:24] port, [11:0] index. A write reads the word into ``RB_DATA``.
+   * - 0x088 + 4k
+     - ``RB_DATA[k]``
+     - RO
+     - 0
+     - read-back data, k = 0 to 7
+   * - 0x0C0 + 4p
+     - ``PORT_CFG[p]``
+     - RW
+     - 0xFF00_00FF
+     - [7:0] default gates, [15:8] safe gates, [23:16] scheduled classes,
+       [31:24] express classes
+   * - 0x0E0 + 4p
+     - ``LOAD_CEILING[p]``
+     - RW
+     - 31,250
+     - [14:0] slots per hypercycle
+   * - 0x100 + 4p
+     - ``ENTRY_COUNT[p]``
+     - RO
+     - 0
+     - [8:0] shadow list entries, [24:16] active list entries
+   * - 0x120 + 4p
+     - ``OVERRUN_COUNT[p]``
+     - RO
+     - 0
+     - express frames on the wire when their gate closed
+   * - 0x140 + 4p
+     - ``UNMATCHED_DROPS[p]``
+     - RO
+     - 0
+     - frames without a stream match dropped because their class is scheduled
+   * - 0x180 + 4w
+     - ``UNPLACED[w]``
+     - RO
+     - 0
+     - bit i is stream 32w + i, not placed by the last full commit
+   * - 0x1000 + 16i + 4w
+     - ``DESC[i][w]``
+     - RW
+     - 
+     - descriptor word w of entry i
+
+Registers for ports at or above ``PORTS`` read as zero and ignore writes.
+The reset value of ``PORT_CFG`` makes scheduled and express classes empty, so
+you must set them before a commit that uses a port.
+
+Descriptors
+-----------
+
+An entry is four words. Word 3 holds the valid bit and is written last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - stream ID
+   * - 0
+     - [23:16]
+     - egress mask
+   * - 0
+     - [26:24]
+     - ingress port
+   * - 0
+     - [30:28]
+     - class
+   * - 1
+     - [13:0]
+     - period in us (500, 1,000, 2,000, 4,000 or 8,000)
+   * - 1
+     - [26:16]
+     - frame bytes (64 to 1,522)
+   * - 1
+     - [30:28]
+     - criticality, higher is more critical
+   * - 2
+     - [22:0]
+     - arrival offset in ns, below the period
+   * - 3
+     - [19:0]
+     - residence bound in ns
+   * - 3
+     - [31]
+     - valid
+
+Other bits are stored and covered by the CRC, and have no other effect.
+An entry that was never written since reset reads as zero. A read of the
+window returns the stored word.
+
+The block keeps three vectors of one bit per entry. *Written* is set by any
+write to the entry and cleared only by reset. *Open* is set by a write of
+word 0, 1 or 2 and cleared by a write of word 3. *Modified* is set by any
+write to the entry and cleared when a commit is accepted.
+
+Commit protocol
+---------------
+
+You write the descriptors, ``COMMIT_CRC``, the change time and then
+``COMMIT``. ``COMMIT_CRC`` is the Ethernet CRC-32 (reflected polynomial
+0xEDB88320, initial value 0xFFFF_FFFF, final complement) over all ``STREAMS``
+entries in index order, 16 bytes each, words in order 0 to 3 and each word
+little-endian, so byte 0 is bits [7:0] of word 0 of entry 0. The generation
+must equal ``LAST_GEN`` plus one, modulo 2^16.
+
+A full commit (mode 0) validates every valid entry, places every valid
+stream, and compiles every port. An incremental add (mode 1) places the one
+named stream against the current occupancy without moving any placed window.
+An incremental remove (mode 2) frees the windows of the named stream, read
+from its placement records and the metadata kept at placement, never from
+the descriptor. Both incremental modes recompile every port and the whole
+filter table.
+
+The commit is *accepted* when the shadow banks are ready. ``STATUS.pending``
+then rises, ``LAST_GEN`` takes the generation, the modified vector is
+cleared, ``IRQ_STATUS[0]`` is set, and the switch is awaited. A rejected
+commit sets ``IRQ_STATUS[1]``, writes ``FAULT`` and ``STATUS[23:16]``, ORs its
+fault classes into ``FAULT_CLASSES``, and leaves the active banks, ``LAST_GEN``
+and the modified vector unchanged. ``STATUS[23:16]`` is 0 after an accepted
+commit.
+
+While ``STATUS.busy`` is set, descriptor reads are refused as well. While
+``STATUS.busy`` or ``STATUS.pending`` is set, descriptor writes and a
+new commit are refused (``ERR_BUSY`` or ``ERR_PENDING``) and the running work
+is not disturbed. Register reads are always accepted, and configuration
+registers are always writable. A commit latches ``CTRL``, ``PORT_ENABLE``,
+``ARRIVAL_EARLY``, ``ARRIVAL_LATE``, ``FWD_LATENCY``, ``START_GUARD``,
+``HOLD_ADVANCE``, ``SWITCH_MARGIN``, ``PORT_CFG`` and ``LOAD_CEILING`` in the
+cycle of the ``COMMIT`` write. The reference model uses the latched values.
+
+A cancel (mode 3) is accepted while a switch is pending and not yet decided
+(``STATUS.decided`` low). It drops the pending switch, keeps the active
+banks, and sets ``STATUS.stale``, so the next commit must be a full one.
+``LAST_GEN`` keeps the cancelled generation.
+
+Commit phases
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Full
+     - Add or remove
+   * - Validate pass
+     - every entry, CRC, ranges, load
+     - every entry, CRC, ranges, load, the added ID against all others
+   * - Duplicate IDs
+     - sort by ID, compare neighbours
+     - in the pass
+   * - Priority sort
+     - sort valid streams by priority key
+     - none
+   * - Clear occupancy
+     - after every validator check has passed, sets ``STATUS.stale``
+     - none
+   * - Align records
+     - none
+     - copy the active placement records into the shadow bank
+   * - Place
+     - every valid stream in priority order
+     - the named stream
+   * - Compile
+     - every port, and the filter table
+     - every port, and the filter table
+
+The occupancy is stale from the start of its clear until a full commit is
+accepted, and after a cancel. ``STATUS.stale`` is 1 after reset.
+
+Fault codes
+~~~~~~~~~~~
+
+Each fault has a code. ``FAULT`` holds the first fault in the order below and
+its index. ``FAULT_CLASSES`` bit k is set for every code k found by the
+commit. The validate pass always runs to its end, so every commit-level,
+entry, CRC and load fault of a rejected commit is in ``FAULT_CLASSES``. The
+duplicate check runs only when the pass found no fault. Placement and compile
+faults occur only after validation passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Index
+     - Set when
+   * - 1
+     - ``F_GEN``
+     - 0
+     - generation is not ``LAST_GEN`` + 1
+   * - 2
+     - ``F_TORN``
+     - first open entry
+     - any entry is open
+   * - 3
+     - ``F_CONFIG``
+     - 0
+     - ``HOLD_ADVANCE`` below 64, ``SWITCH_MARGIN`` outside 4,096 to
+       4,000,000, or a scheduled class that is not express on an enabled port
+   * - 4
+     - ``F_STALE``
+     - 0
+     - incremental commit while the occupancy is stale
+   * - 5
+     - ``F_MODIFIED``
+     - first differing entry
+     - incremental commit and the modified vector is not exactly the named entry
+   * - 6
+     - ``F_ADD_STATE``
+     - named entry
+     - add of an invalid or already placed entry
+   * - 7
+     - ``F_REMOVE_STATE``
+     - named entry
+     - remove of a valid or unplaced entry
+   * - 8
+     - ``F_PORT_RANGE``
+     - entry
+     - ingress port or an egress mask bit at or above ``PORTS``
+   * - 9
+     - ``F_MASK``
+     - entry
+     - egress mask empty or containing the ingress port
+   * - 10
+     - ``F_PORT_DISABLED``
+     - entry
+     - ingress port or an egress port disabled in ``PORT_ENABLE``
+   * - 11
+     - ``F_CLASS``
+     - entry
+     - class not scheduled on an egress port
+   * - 12
+     - ``F_BYTES``
+     - entry
+     - frame bytes outside 64 to 1,522
+   * - 13
+     - ``F_PERIOD``
+     - entry
+     - period not 500, 1,000, 2,000, 4,000 or 8,000
+   * - 14
+     - ``F_OFFSET``
+     - entry
+     - offset not below the period
+   * - 15
+     - ``F_BOUND_LOW``
+     - entry
+     - bound below ``(e - r) + L * 256``
+   * - 16
+     - ``F_BOUND_HIGH``
+     - entry
+     - bound above the period
+   * - 17
+     - ``F_CRC``
+     - 0
+     - CRC mismatch
+   * - 18
+     - ``F_LOAD``
+     - port
+     - sum of instances times L over the port's valid streams above ``LOAD_CEILING``
+   * - 19
+     - ``F_DUP_ID``
+     - entry
+     - two valid entries share an ID
+   * - 20
+     - ``F_UNPLACED``
+     - first unplaced entry
+     - a full commit left a stream unplaced without the partial policy, or an add did not fit
+   * - 21
+     - ``F_OVERFLOW``
+     - port
+     - a port needs more than 256 list entries
+
+The order for ``FAULT`` is: codes 1 to 7 by code; then entry faults (8 to
+16) by entry index and, within an entry, by code; then 17; then 18 by port;
+then 19; then 20 and 21. Entry checks 11, 14, 15 and 16 are skipped for an
+entry with a fault among 8, 12 and 13, because their inputs are meaningless
+then, and such an entry adds nothing to the port loads. An incremental commit checks every valid entry. For a duplicate ID the
+index is the second smallest entry index that carries the smallest duplicated
+ID. For an add, the added ID is compared with every other valid entry, and
+the index is the added entry. For ``F_UNPLACED`` after a full commit the
+index is the smallest unplaced entry index.
+
+Time and window arithmetic
+--------------------------
+
+All arithmetic is in integer ns. For a stream with period ``P = 1000 *
+period_us``, offset ``o``, frame bytes ``b`` and bound ``B``, using the
+latched registers:
+
+* instances ``N = 8,000,000 / P`` and release ``r(n) = o + n * P`` for n = 0 to N - 1;
+* earliest queue time ``e = r + ARRIVAL_LATE + 8 * (b + 8) + FWD_LATENCY``;
+* window length ``L = ceil((8 * (b + 20) + START_GUARD) / 256)`` slots;
+* deadline ``d = r + B``;
+* slack ``B - (e - r) - L * 256``.
+
+A window starting at slot s is legal when ``s * 256 >= e`` and ``(s + L) *
+256 <= d``, both evaluated before reduction modulo the hypercycle. The
+window covers slots ``(s + k) mod 31,250`` for k = 0 to L - 1 and may wrap
+from slot 31,249 to slot 0. The earliest legal start is ``ceil(e / 256)`` and
+the latest is ``floor(d / 256) - L``. ``START_GUARD`` is at most 2,047 ns, so
+L is at most 57 and a window touches at most two occupancy words.
+
+First fit places instance n on each egress port at the smallest legal s
+(taken before reduction) whose L slots are all free on that port. Each port
+searches on its own, so a multicast stream may start at different slots on
+different ports. When any port has no legal free run for any instance, every
+window of the stream placed so far is freed and the stream is unplaced. The
+next stream then starts.
+
+The priority order is: criticality higher first, then period shorter first,
+then slack smaller first, then ID smaller first.
+
+Occupancy word w holds slots 64w to 64w + 63 in bits 0 to 63. Bits 18 to 63
+of word 488 do not exist, so a free run that ends at bit 17 of word 488
+continues at bit 0 of word 0.
+
+Gate control lists
+------------------
+
+A list holds 1 to 256 entries of 64 bits. Entry j starts at its start offset
+and ends where entry j + 1 starts. The last entry ends at 8,000,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [22:0]
+     - start offset in ns from the hypercycle start
+   * - [24]
+     - hold, the hold level from the entry start
+   * - [25]
+     - rise, hold rises inside the entry
+   * - [54:32]
+     - rise offset in ns from the hypercycle start
+   * - [63:56]
+     - gate states
+   * - others
+     - zero
+
+The compiler splits the hypercycle into segments at every change of the
+port's occupancy and at offset 0. An occupied segment has the port's
+scheduled classes open and the other classes closed, and hold set. A free
+segment has the scheduled classes closed and the others open. Each segment
+is one entry, in time order. A port with no occupied slot has one free entry
+with hold and rise clear.
+
+Hold is released after each run and rises ``HOLD_ADVANCE`` ns before the next
+run, taken cyclically. For a free gap from run end ``x`` to the next run start
+``y`` (cyclic), the rise is at ``y - HOLD_ADVANCE``. When the gap is
+``HOLD_ADVANCE`` ns or shorter, every entry of the gap has hold set and rise
+clear. Otherwise the entry of the gap that holds the rise instant has rise
+set with that offset, an entry of the gap after the rise has hold set, and an
+entry before it has hold and rise clear. A rise later than 64 ns before the
+end of its entry moves to 64 ns before the end. A rise then earlier than 64
+ns after the start of its entry becomes hold set from the entry start, with
+rise clear. A gap that crosses offset 0 is two entries, so a run at slot 0
+takes its hold lead from the last entry of the list.
+
+An isolated window costs two entries (its run and the gap after it), and
+abutting windows merge into one run. A list with k runs that touch neither
+offset 0 nor the hypercycle end has 2k + 1 entries, so 127 isolated windows
+fit. A port that needs more than 256 entries rejects the commit with
+``F_OVERFLOW`` and its port as index. Exactly 256 entries is legal.
+
+Filter table and placement records
+----------------------------------
+
+The filter table has one 64-bit entry per stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - active: descriptor valid and stream placed
+   * - [3:1]
+     - ingress port
+   * - [11:4]
+     - egress mask
+   * - [14:12]
+     - class
+   * - [25:15]
+     - frame bytes
+   * - [48:26]
+     - offset in ns
+   * - [51:49]
+     - period code k, period 500 us times 2^k
+   * - others
+     - zero
+
+An inactive entry is all zero. Each port has a placement record per (stream,
+instance), at record index ``16 * stream + instance``, holding the window's
+start slot in bits [14:0]. Records are defined only for placed streams, their
+egress ports and their instances.
+
+Read-back
+---------
+
+A write to ``RB_ADDR`` reads one word and completes when ``RB_DATA`` holds it.
+GCL, filter table and record reads return the shadow bank, which after a
+switch holds the previous schedule until the next commit. Read-back never
+delays an executor or the filter, which read only the active banks; a
+read-back of a shadow GCL waits while a port executor fetches from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+     - Index
+     - Data
+   * - 0
+     - shadow GCL of port
+     - entry
+     - ``RB_DATA[0]`` bits [31:0], ``RB_DATA[1]`` bits [63:32]
+   * - 1
+     - shadow filter table
+     - stream
+     - as target 0
+   * - 2
+     - shadow placement record of port
+     - 16 * stream + instance
+     - ``RB_DATA[0]`` [14:0]
+   * - 3
+     - filter counters
+     - stream
+     - ``RB_DATA[0..6]`` counters, ``RB_DATA[7]`` state
+
+Targets 0 to 2 are refused with ``ERR_BUSY`` while a commit is computed.
+
+Switchover
+----------
+
+A commit carries an 80-bit change time C (``CHANGE_SEC``, ``CHANGE_NS``). A
+*boundary* is an instant whose ns field equals ``BASE_NS`` modulo 8,000,000.
+The switch happens at the first boundary B with B at or after C whose
+*decision point*, ``SWITCH_MARGIN`` ns before B, is at or after the cycle in
+which the commit was accepted. The decision is taken in the first cycle whose
+position is at least ``8,000,000 - SWITCH_MARGIN`` and ``STATUS.decided``
+then rises. If B is later than the first boundary at or after C, the switch
+is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the output
+cycle that holds B, every port's list, the placement records and the filter
+table become active together, ``STATUS.pending`` and ``STATUS.decided``
+fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and
+``IRQ_STATUS[2]`` is set. A backward time step never undoes a switch.
+
+Between the decision and the boundary each port drives hold as its old list's
+hold OR the hold that the new list's last entry asks for at the current
+position. The time until a gate group closes is capped at the distance to the
+boundary plus the time for which entry 0 of the new list keeps that group
+open, which is zero when entry 0 closes it. The same holds for the first
+switch after reset, where the old state is the default gate register with hold
+released.
+
+Time and gate execution
+-----------------------
+
+The PTP time presented in cycle c holds at the outputs in cycle c +
+``TIME_LEAD``. Write t(k) for the time of output cycle k. An output cycle
+holds scheduled time T when ``t(k) <= T < t(k+1)``. Every gate edge, hold
+edge and the switch appear in exactly the cycle that holds their scheduled
+time.
+
+The hypercycle position of t is ``(t.ns - BASE_NS) mod 8,000,000``, with the
+ns difference taken modulo 10^9. The block takes the per-cycle increment
+from the ns field, allowing the rollover into the next second. A
+resynchronization starts when the increment lies outside ``INC_RANGE``, when
+the seconds field changes other than with that rollover, when ``BASE_NS``
+is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
+Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
+and looks up the active entry on every port. The gates hold their state
+until it ends, at most 64 cycles after the step appears at the input, so
+every edge is back in its exact cycle within two slots. ``STATUS.synced``
+is set while no resynchronization is in progress and time is valid or in
+holdover.
+
+While ``i_ptp_valid`` is low, the position advances by ``NOMINAL_INC`` per
+cycle for up to ``HOLDOVER`` cycles (``STATUS.holdover``). After that every
+port drives its safe gate states with hold released, ``STATUS.safe`` is
+set and ``IRQ_STATUS[4]`` is set, until time is valid again and a
+resynchronization ends.
+
+Before the first switch after reset every port drives its default gate states
+with hold released. ``o_cur_slot`` is ``floor(position / 256)`` of the
+output cycle.
+
+Transmission selection
+----------------------
+
+Each port starts at most one frame per cycle by raising one bit of
+``o_q_pop``, and ``o_tx_express`` says whether it goes to the express
+channel. A class is express when its bit in ``PORT_CFG.express`` is set.
+An express frame of class c starts when its queue head is valid, its gate is
+open, ``i_mm_exp_busy`` is low, no express frame was started in the previous
+cycle, and ``8 * (bytes + 20)`` ns is at most the time until its gate closes.
+The highest such class starts. A preemptable frame starts when its gate is
+open, ``o_hold`` is low, ``i_mm_pre_busy`` is low and no express frame starts
+in that cycle, highest class first. A preemptable frame needs no length check
+because hold preempts it. When the gate of the class of an express frame in
+progress closes while ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts.
+In the safe state and before the first switch, the length check uses the time
+until the default or safe gates change, which is unbounded.
+
+Frame dispatch and ingress filter
+---------------------------------
+
+Each channel p carries one request per parsed frame with a valid-ready
+handshake. A round-robin arbiter takes at most one request per cycle. The
+response appears on ``o_flt_rsp_valid`` of the same channel a fixed number of
+cycles later, in request order per channel.
+
+.. list-table:: Drop reasons
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause, in order of precedence
+   * - 0
+     - ``PASS``
+     - 
+   * - 1
+     - ``UNMATCHED``
+     - no stream match and the class is scheduled on any port (``PORT_CFG``)
+   * - 2
+     - ``INACTIVE``
+     - the stream's active filter entry is not active
+   * - 3
+     - ``BLOCKED``
+     - the stream is blocked
+   * - 4
+     - ``WRONG_PORT``
+     - the frame arrived on a port other than the entry's ingress port
+   * - 5
+     - ``TOO_LONG``
+     - length above the entry's frame bytes
+   * - 6
+     - ``GATE_CLOSED``
+     - the stream gate is closed at the SFD time
+   * - 7
+     - ``DUPLICATE``
+     - a frame of the same instance has already passed
+
+A frame without a stream match and of an unscheduled class passes with an
+empty egress mask. For a matched frame, let ``h`` be the hypercycle number
+within the second and ``q`` the position of the SFD time ``ts``: with ``a =
+(ts - BASE_NS) mod 10^9``, ``h = floor(a / 8,000,000)`` and ``q = a mod
+8,000,000``. Let ``v = q + ARRIVAL_EARLY - offset``. When v is negative, add
+8,000,000 and use hypercycle ``h - 1`` (modulo 125). When v is 8,000,000 or
+more, subtract 8,000,000 and use ``h + 1`` (modulo 125). The instance is
+``n = floor(v / P)`` and the gate is open when ``v - n * P`` is at most
+``ARRIVAL_EARLY + ARRIVAL_LATE``. A frame is a duplicate when the stream's
+last passed frame had the same ``(h, n)``. The early and late values are
+those latched by the commit that is active.
+
+Reasons 3 and 5 to 7 count as violations. A wrong-port frame counts only in
+its own counter and never toward the block, so a babbler on another port
+cannot block a healthy stream. When a stream's violation count reaches
+``BLOCK_THRESHOLD`` it is blocked and ``IRQ_STATUS[5]`` is set, until you
+write its index to ``UNBLOCK``. A switch does not clear blocks.
+
+A passed matched frame carries its egress mask, its class, and for every
+egress port p the eligibility slot, which is the start slot of the active
+placement record of (stream, n) on port p. The queue manager appends the
+frame to its class queue when ``o_cur_slot`` reaches that slot. The queue
+manager must discard, and count, a scheduled frame that has not started
+within ``START_GUARD`` ns of its eligibility slot, including a slot skipped
+by a time step or by a switch, so that a stranded frame never takes a later
+window.
+
+Counter read-back (target 3) gives, per stream, ``RB_DATA[0]`` passes and
+``RB_DATA[1..6]`` drops for reasons 2 to 7, 32 bits each and wrapping, and
+``RB_DATA[7]`` with the violation count in [7:0] and the block flag in [8].
+A request and a counter read-back that meet on one stream are served in
+order, the read first.
+
+Interrupt
+---------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
+Writing 1 to a bit of ``IRQ_STATUS`` clears it. When an event and the clear
+meet in one cycle, the event wins.

@@ -1,0 +1,24 @@
+// Simulation model of the fakeram_256x64 macro
+
+module fakeram_256x64 (
+  input  logic             clk,
+  input  logic             ce_in,
+  input  logic             we_in,
+  input  logic [7:0]      addr_in,
+  input  logic [63:0]     wd_in,
+  output logic [63:0]     rd_out
+);
+
+  logic [63:0] mem_r [256];
+
+  // Write or read one word, read data stays until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end
+  end
+
+endmodule
