@@ -1,0 +1,11 @@
+# Tool commands of the flow
+
+# Simulation of one test: FILES.f TOP TEST SEED WORKDIR
+SIM_RUN := tools/sim_run.sh
+
+# Elaboration check for synthesis
+ELAB := gatesyn lint --top sag_top --rules chip --no-latches
+ELAB_MODELS := $(addprefix --ours ,$(wildcard dv/ram_models/*.sv))
+
+# Full-size synthesis at the slow corner
+SYNTH := bash tools/synth.sh
