@@ -1,0 +1,46 @@
+# Saguenay-TAS build and verification
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/sag.f
+RAM_MODELS := $(wildcard dv/ram_models/*.sv)
+LINT_CFG := rtl/lint.vlt
+REDUCED := -GPORTS=2 -GSTREAMS=16
+
+include tools/tools.mk
+
+.PHONY: all lint test elab coverage synth clean
+
+all: lint test elab
+
+# Lint the full-size and the reduced build
+lint:
+	@echo "lint: verilator, full size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(RTL_F) $(RAM_MODELS) --top-module sag_top
+	@echo "lint: verilator, reduced size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(RTL_F) $(RAM_MODELS) --top-module sag_top $(REDUCED)
+	@echo "lint: slang, full size"
+	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top
+	@echo "lint: slang, reduced size"
+	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top $(REDUCED)
+
+# Run every unit and top-level test in the simulator
+test:
+	BUILD=$(BUILD)/test JOBS=$(JOBS) SIM_RUN=$(SIM_RUN) bash dv/run_tests.sh
+
+# Elaborate for synthesis and refuse latches, loops and bad nets
+elab:
+	$(ELAB) -F $(RTL_F) $(ELAB_MODELS)
+
+# Line and branch coverage in Verilator
+coverage:
+	BUILD=$(BUILD)/coverage JOBS=$(JOBS) bash dv/run_coverage.sh
+
+# Synthesize the full-size design at the slow corner
+synth:
+	$(SYNTH) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Build every testbench in Verilator with coverage, run its tests and summarize
+set -u
+BUILD=${BUILD:-build/coverage}
+JOBS=${JOBS:-2}
+SEED=${SEED:-1}
+mkdir -p "$BUILD"
+status=0
+
+# Build one testbench and run its listed tests
+run_bench() {
+  local name=$1 files=$2 top=$3 list=$4
+  local dir="$BUILD/$name"
+  echo "coverage: building $name"
+  if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+      -f "$files" --top-module "$top" -Mdir "$dir/obj" -j "$JOBS" > "$dir.build.log" 2>&1; then
+    echo "coverage: $name does not build"
+    return 1
+  fi
+  while read -r test flag _; do
+    case "$test" in ""|\#*) continue ;; esac
+    echo "coverage: $name.$test"
+    "$dir/obj/V$top" +TEST="$test" +SEED="$SEED" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
+      +verilator+coverage+file+"$dir/$test.dat" > "$dir/$test.log" 2>&1 || true
+  done < "$list"
+}
+
+for d in dv/unit/*/; do
+  unit=$(basename "$d")
+  tb=$(ls "$d"tb_*.sv 2>/dev/null | head -n 1)
+  [ -n "$tb" ] || continue
+  mkdir -p "$BUILD/$unit"
+  run_bench "$unit" "${d}files.f" "$(basename "$tb" .sv)" "${d}tests.txt" || status=1
+done
+mkdir -p "$BUILD/top"
+run_bench top dv/tb/files.f tb_top dv/tests/tests.txt || status=1
+
+# Merge and report the design files only
+dats=$(find "$BUILD" -name '*.dat')
+if [ -z "$dats" ]; then
+  echo "coverage: no coverage data"
+  exit 1
+fi
+verilator_coverage --write-info "$BUILD/merged.info" $dats
+verilator_coverage --annotate "$BUILD/annotated" $dats > /dev/null
+python3 dv/coverage_summary.py "$BUILD/merged.info" rtl/ || status=1
+exit $status

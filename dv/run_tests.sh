@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# Run every listed test and summarize
+set -u
+BUILD=${BUILD:-build/test}
+JOBS=${JOBS:-2}
+SIM_RUN=${SIM_RUN:?SIM_RUN names the one-test command}
+SEED=${SEED:-1}
+TIMEOUT=${TIMEOUT:-900}
+ONLY=${ONLY:-}
+
+mkdir -p "$BUILD"
+jobs_file="$BUILD/jobs.txt"
+: > "$jobs_file"
+
+# Collect the test lists of the unit and top-level testbenches
+add_list() {
+  local dir=$1 files=$2 top=$3 list=$4
+  [ -f "$list" ] || return 0
+  while read -r name flag _; do
+    case "$name" in ""|\#*) continue ;; esac
+    if [ -n "$ONLY" ] && [[ "$top.$name" != *$ONLY* ]]; then continue; fi
+    echo "$files $top $name ${flag:-} $dir" >> "$jobs_file"
+  done < "$list"
+}
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  tb=$(ls "$dir"tb_*.sv 2>/dev/null | head -n 1)
+  [ -n "$tb" ] || continue
+  add_list "$unit" "${dir}files.f" "$(basename "$tb" .sv)" "${dir}tests.txt"
+done
+add_list top dv/tb/files.f tb_top dv/tests/tests.txt
+
+total=$(wc -l < "$jobs_file")
+echo "run_tests: $total tests, $JOBS at a time"
+if [ "$total" -eq 0 ]; then
+  echo "run_tests: no test found"
+  exit 1
+fi
+
+# Run one test and classify its log
+run_one() {
+  local files=$1 top=$2 name=$3 flag=$4 dir=$5
+  local work="$BUILD/$dir/$name"
+  mkdir -p "$work"
+  local status
+  timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work" > "$work/run.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q '^RESULT PASS' "$work/run.log" && ! grep -q '^RESULT FAIL' "$work/run.log"; then
+    status=PASS
+  else
+    status=FAIL
+  fi
+  [ $rc -eq 124 ] && echo "TIMEOUT" >> "$work/run.log"
+  if [ "$flag" = known ]; then
+    status="KNOWN-$status"
+  fi
+  echo "$status $top.$name" | tee "$work/status"
+}
+export -f run_one
+export BUILD SIM_RUN SEED TIMEOUT
+export -n ONLY
+
+awk '{print $1, $2, $3, ($4 == "known" ? "known" : "-"), ($4 == "known" ? $5 : $4)}' "$jobs_file" \
+  | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' > "$BUILD/results.txt"
+
+sort "$BUILD/results.txt"
+passed=$(grep -c '^PASS' "$BUILD/results.txt")
+failed=$(grep -c '^FAIL' "$BUILD/results.txt")
+known_fail=$(grep -c '^KNOWN-FAIL' "$BUILD/results.txt")
+known_pass=$(grep -c '^KNOWN-PASS' "$BUILD/results.txt")
+ran=$((passed + failed + known_fail + known_pass))
+if [ "$ran" -ne "$total" ]; then
+  echo "run_tests: $((total - ran)) tests left no status"
+  failed=$((failed + total - ran))
+fi
+echo "known issues: $known_fail failing as listed, $known_pass listed but passing"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
