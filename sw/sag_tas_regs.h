@@ -1,0 +1,300 @@
+/* Saguenay-TAS register map */
+
+#ifndef SAG_TAS_REGS_H
+#define SAG_TAS_REGS_H
+
+/* Sizes */
+#define SAG_PORTS_MAX 8u
+#define SAG_STREAMS_MAX 256u
+#define SAG_GCL_DEPTH 256u
+#define SAG_SLOT_NS 256u
+#define SAG_CYCLE_NS 8000000u
+#define SAG_SLOTS 31250u
+#define SAG_MAX_INST 16u
+#define SAG_RB_WORDS 8u
+
+/* Register offsets */
+#define SAG_ID 0x000u
+#define SAG_CTRL 0x004u
+#define SAG_STATUS 0x008u
+#define SAG_COMMIT 0x00Cu
+#define SAG_COMMIT_CRC 0x010u
+#define SAG_CHANGE_NS 0x014u
+#define SAG_CHANGE_SEC_LO 0x018u
+#define SAG_CHANGE_SEC_HI 0x01Cu
+#define SAG_LAST_GEN 0x020u
+#define SAG_FAULT 0x024u
+#define SAG_FAULT_CLASSES 0x028u
+#define SAG_COMMIT_CYCLES 0x02Cu
+#define SAG_IRQ_STATUS 0x030u
+#define SAG_IRQ_ENABLE 0x034u
+#define SAG_APB_ERR 0x038u
+#define SAG_PORT_ENABLE 0x040u
+#define SAG_ARRIVAL_EARLY 0x048u
+#define SAG_ARRIVAL_LATE 0x04Cu
+#define SAG_FWD_LATENCY 0x050u
+#define SAG_START_GUARD 0x054u
+#define SAG_HOLD_ADVANCE 0x058u
+#define SAG_SWITCH_MARGIN 0x05Cu
+#define SAG_BASE_NS 0x060u
+#define SAG_NOMINAL_INC 0x064u
+#define SAG_INC_RANGE 0x068u
+#define SAG_HOLDOVER 0x06Cu
+#define SAG_BLOCK_THRESHOLD 0x070u
+#define SAG_UNBLOCK 0x074u
+#define SAG_LATE_COUNT 0x078u
+#define SAG_STEP_COUNT 0x07Cu
+#define SAG_SWITCH_COUNT 0x080u
+#define SAG_RB_ADDR 0x084u
+#define SAG_RB_DATA(k) (0x088u + 4u * (k))
+#define SAG_PORT_CFG(p) (0x0C0u + 4u * (p))
+#define SAG_LOAD_CEILING(p) (0x0E0u + 4u * (p))
+#define SAG_ENTRY_COUNT(p) (0x100u + 4u * (p))
+#define SAG_OVERRUN_COUNT(p) (0x120u + 4u * (p))
+#define SAG_UNMATCHED_DROPS(p) (0x140u + 4u * (p))
+#define SAG_UNPLACED(w) (0x180u + 4u * (w))
+#define SAG_DESC_BASE 0x1000u
+#define SAG_DESC(i, w) (SAG_DESC_BASE + 16u * (i) + 4u * (w))
+
+/* Reset values */
+#define SAG_ID_VALUE 0x53414701u
+#define SAG_STATUS_RESET 0x00000008u
+#define SAG_PORT_ENABLE_RESET 0x000000FFu
+#define SAG_ARRIVAL_EARLY_RESET 500u
+#define SAG_ARRIVAL_LATE_RESET 500u
+#define SAG_FWD_LATENCY_RESET 1000u
+#define SAG_START_GUARD_RESET 64u
+#define SAG_HOLD_ADVANCE_RESET 1024u
+#define SAG_SWITCH_MARGIN_RESET 65536u
+#define SAG_NOMINAL_INC_RESET 0x01E0418Au
+#define SAG_INC_RANGE_RESET 0x00000301u
+#define SAG_HOLDOVER_RESET 533000u
+#define SAG_BLOCK_THRESHOLD_RESET 16u
+#define SAG_PORT_CFG_RESET 0xFF0000FFu
+#define SAG_LOAD_CEILING_RESET 31250u
+
+/* CTRL */
+#define SAG_CTRL_PARTIAL (1u << 0)
+
+/* STATUS */
+#define SAG_STATUS_BUSY (1u << 0)
+#define SAG_STATUS_PENDING (1u << 1)
+#define SAG_STATUS_ACTIVE (1u << 2)
+#define SAG_STATUS_STALE (1u << 3)
+#define SAG_STATUS_SAFE (1u << 4)
+#define SAG_STATUS_SYNCED (1u << 5)
+#define SAG_STATUS_HOLDOVER (1u << 6)
+#define SAG_STATUS_SWEEPING (1u << 7)
+#define SAG_STATUS_DECIDED (1u << 8)
+#define SAG_STATUS_CODE_SHIFT 16u
+#define SAG_STATUS_CODE_MASK (0xFFu << SAG_STATUS_CODE_SHIFT)
+
+/* COMMIT */
+#define SAG_COMMIT_MODE_SHIFT 0u
+#define SAG_COMMIT_MODE_MASK (0x3u << SAG_COMMIT_MODE_SHIFT)
+#define SAG_COMMIT_INDEX_SHIFT 8u
+#define SAG_COMMIT_INDEX_MASK (0xFFu << SAG_COMMIT_INDEX_SHIFT)
+#define SAG_COMMIT_GEN_SHIFT 16u
+#define SAG_COMMIT_GEN_MASK (0xFFFFu << SAG_COMMIT_GEN_SHIFT)
+#define SAG_COMMIT_WORD(mode, index, gen)                                  \
+  ((((unsigned)(mode) << SAG_COMMIT_MODE_SHIFT) & SAG_COMMIT_MODE_MASK) |  \
+   (((unsigned)(index) << SAG_COMMIT_INDEX_SHIFT) & SAG_COMMIT_INDEX_MASK) | \
+   (((unsigned)(gen) << SAG_COMMIT_GEN_SHIFT) & SAG_COMMIT_GEN_MASK))
+
+/* Commit modes */
+#define SAG_MODE_FULL 0u
+#define SAG_MODE_ADD 1u
+#define SAG_MODE_REMOVE 2u
+#define SAG_MODE_CANCEL 3u
+
+/* CHANGE_NS, CHANGE_SEC_HI, BASE_NS */
+#define SAG_CHANGE_NS_MASK 0x3FFFFFFFu
+#define SAG_CHANGE_SEC_HI_MASK 0x0000FFFFu
+#define SAG_BASE_NS_MASK 0x3FFFFFFFu
+
+/* LAST_GEN */
+#define SAG_LAST_GEN_MASK 0x0000FFFFu
+
+/* FAULT */
+#define SAG_FAULT_CODE_SHIFT 0u
+#define SAG_FAULT_CODE_MASK (0xFFu << SAG_FAULT_CODE_SHIFT)
+#define SAG_FAULT_INDEX_SHIFT 16u
+#define SAG_FAULT_INDEX_MASK (0xFFu << SAG_FAULT_INDEX_SHIFT)
+
+/* Fault codes, also bit numbers of FAULT_CLASSES */
+#define SAG_F_NONE 0u
+#define SAG_F_GEN 1u
+#define SAG_F_TORN 2u
+#define SAG_F_CONFIG 3u
+#define SAG_F_STALE 4u
+#define SAG_F_MODIFIED 5u
+#define SAG_F_ADD_STATE 6u
+#define SAG_F_REMOVE_STATE 7u
+#define SAG_F_PORT_RANGE 8u
+#define SAG_F_MASK 9u
+#define SAG_F_PORT_DISABLED 10u
+#define SAG_F_CLASS 11u
+#define SAG_F_BYTES 12u
+#define SAG_F_PERIOD 13u
+#define SAG_F_OFFSET 14u
+#define SAG_F_BOUND_LOW 15u
+#define SAG_F_BOUND_HIGH 16u
+#define SAG_F_CRC 17u
+#define SAG_F_LOAD 18u
+#define SAG_F_DUP_ID 19u
+#define SAG_F_UNPLACED 20u
+#define SAG_F_OVERFLOW 21u
+#define SAG_FAULT_CLASS(code) (1u << (code))
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define SAG_IRQ_READY (1u << 0)
+#define SAG_IRQ_REJECTED (1u << 1)
+#define SAG_IRQ_SWITCHED (1u << 2)
+#define SAG_IRQ_LATE (1u << 3)
+#define SAG_IRQ_SAFE (1u << 4)
+#define SAG_IRQ_BLOCKED (1u << 5)
+#define SAG_IRQ_ALL 0x3Fu
+
+/* APB_ERR reasons */
+#define SAG_ERR_NONE 0u
+#define SAG_ERR_BUSY 1u
+#define SAG_ERR_PENDING 2u
+#define SAG_ERR_ADDR 3u
+#define SAG_ERR_CANCEL 4u
+#define SAG_ERR_STRB 5u
+#define SAG_APB_ERR_MASK 0xFFu
+
+/* Timing registers */
+#define SAG_PORT_ENABLE_MASK 0xFFu
+#define SAG_ARRIVAL_EARLY_MASK 0xFFFFu
+#define SAG_ARRIVAL_LATE_MASK 0xFFFFu
+#define SAG_FWD_LATENCY_MASK 0xFFFFu
+#define SAG_START_GUARD_MASK 0x7FFu
+#define SAG_HOLD_ADVANCE_MASK 0xFFFFu
+#define SAG_HOLD_ADVANCE_MIN 64u
+#define SAG_SWITCH_MARGIN_MASK 0x7FFFFFu
+#define SAG_SWITCH_MARGIN_MIN 4096u
+#define SAG_SWITCH_MARGIN_MAX 4000000u
+#define SAG_NOMINAL_INC_FRAC_BITS 24u
+#define SAG_INC_RANGE_MIN_SHIFT 0u
+#define SAG_INC_RANGE_MIN_MASK (0xFFu << SAG_INC_RANGE_MIN_SHIFT)
+#define SAG_INC_RANGE_MAX_SHIFT 8u
+#define SAG_INC_RANGE_MAX_MASK (0xFFu << SAG_INC_RANGE_MAX_SHIFT)
+#define SAG_BLOCK_THRESHOLD_MASK 0xFFu
+#define SAG_UNBLOCK_INDEX_MASK 0xFFu
+
+/* RB_ADDR */
+#define SAG_RB_TARGET_SHIFT 28u
+#define SAG_RB_TARGET_MASK (0xFu << SAG_RB_TARGET_SHIFT)
+#define SAG_RB_PORT_SHIFT 24u
+#define SAG_RB_PORT_MASK (0x7u << SAG_RB_PORT_SHIFT)
+#define SAG_RB_INDEX_SHIFT 0u
+#define SAG_RB_INDEX_MASK (0xFFFu << SAG_RB_INDEX_SHIFT)
+#define SAG_RB_ADDR_WORD(target, port, index)                             \
+  ((((unsigned)(target) << SAG_RB_TARGET_SHIFT) & SAG_RB_TARGET_MASK) |   \
+   (((unsigned)(port) << SAG_RB_PORT_SHIFT) & SAG_RB_PORT_MASK) |         \
+   (((unsigned)(index) << SAG_RB_INDEX_SHIFT) & SAG_RB_INDEX_MASK))
+
+/* Read-back targets */
+#define SAG_RB_GCL 0u
+#define SAG_RB_FILTER 1u
+#define SAG_RB_RECORD 2u
+#define SAG_RB_COUNTERS 3u
+#define SAG_RB_RECORD_INDEX(stream, instance) (16u * (stream) + (instance))
+
+/* Counter read-back, RB_DATA[0] passes, RB_DATA[1..6] drops for reasons 2 to 7 */
+#define SAG_RB_CNT_PASS 0u
+#define SAG_RB_CNT_DROP(reason) ((reason) - 1u)
+#define SAG_RB_CNT_STATE 7u
+#define SAG_RB_STATE_VIOLATIONS_MASK 0xFFu
+#define SAG_RB_STATE_BLOCKED (1u << 8)
+
+/* PORT_CFG */
+#define SAG_PORT_CFG_DEFAULT_SHIFT 0u
+#define SAG_PORT_CFG_DEFAULT_MASK (0xFFu << SAG_PORT_CFG_DEFAULT_SHIFT)
+#define SAG_PORT_CFG_SAFE_SHIFT 8u
+#define SAG_PORT_CFG_SAFE_MASK (0xFFu << SAG_PORT_CFG_SAFE_SHIFT)
+#define SAG_PORT_CFG_SCHED_SHIFT 16u
+#define SAG_PORT_CFG_SCHED_MASK (0xFFu << SAG_PORT_CFG_SCHED_SHIFT)
+#define SAG_PORT_CFG_EXPRESS_SHIFT 24u
+#define SAG_PORT_CFG_EXPRESS_MASK (0xFFu << SAG_PORT_CFG_EXPRESS_SHIFT)
+
+/* LOAD_CEILING */
+#define SAG_LOAD_CEILING_MASK 0x7FFFu
+
+/* ENTRY_COUNT */
+#define SAG_ENTRY_SHADOW_SHIFT 0u
+#define SAG_ENTRY_SHADOW_MASK (0x1FFu << SAG_ENTRY_SHADOW_SHIFT)
+#define SAG_ENTRY_ACTIVE_SHIFT 16u
+#define SAG_ENTRY_ACTIVE_MASK (0x1FFu << SAG_ENTRY_ACTIVE_SHIFT)
+
+/* Descriptor word 0 */
+#define SAG_DESC0_ID_SHIFT 0u
+#define SAG_DESC0_ID_MASK (0xFFFFu << SAG_DESC0_ID_SHIFT)
+#define SAG_DESC0_EGRESS_SHIFT 16u
+#define SAG_DESC0_EGRESS_MASK (0xFFu << SAG_DESC0_EGRESS_SHIFT)
+#define SAG_DESC0_INGRESS_SHIFT 24u
+#define SAG_DESC0_INGRESS_MASK (0x7u << SAG_DESC0_INGRESS_SHIFT)
+#define SAG_DESC0_CLASS_SHIFT 28u
+#define SAG_DESC0_CLASS_MASK (0x7u << SAG_DESC0_CLASS_SHIFT)
+
+/* Descriptor word 1 */
+#define SAG_DESC1_PERIOD_SHIFT 0u
+#define SAG_DESC1_PERIOD_MASK (0x3FFFu << SAG_DESC1_PERIOD_SHIFT)
+#define SAG_DESC1_BYTES_SHIFT 16u
+#define SAG_DESC1_BYTES_MASK (0x7FFu << SAG_DESC1_BYTES_SHIFT)
+#define SAG_DESC1_CRIT_SHIFT 28u
+#define SAG_DESC1_CRIT_MASK (0x7u << SAG_DESC1_CRIT_SHIFT)
+
+/* Descriptor word 2 */
+#define SAG_DESC2_OFFSET_SHIFT 0u
+#define SAG_DESC2_OFFSET_MASK (0x7FFFFFu << SAG_DESC2_OFFSET_SHIFT)
+
+/* Descriptor word 3, written last */
+#define SAG_DESC3_BOUND_SHIFT 0u
+#define SAG_DESC3_BOUND_MASK (0xFFFFFu << SAG_DESC3_BOUND_SHIFT)
+#define SAG_DESC3_VALID (1u << 31)
+
+/* Descriptor limits */
+#define SAG_DESC_MIN_BYTES 64u
+#define SAG_DESC_MAX_BYTES 1522u
+
+/* GCL entry read back through RB_DATA[0] and RB_DATA[1] */
+#define SAG_GCL_START_MASK 0x7FFFFFu
+#define SAG_GCL_HOLD (1u << 24)
+#define SAG_GCL_RISE (1u << 25)
+#define SAG_GCL_HI_RISE_MASK 0x7FFFFFu
+#define SAG_GCL_HI_GATE_SHIFT 24u
+#define SAG_GCL_HI_GATE_MASK (0xFFu << SAG_GCL_HI_GATE_SHIFT)
+
+/* Filter table entry read back through RB_DATA[0] and RB_DATA[1] */
+#define SAG_FT_ACTIVE (1u << 0)
+#define SAG_FT_INGRESS_SHIFT 1u
+#define SAG_FT_INGRESS_MASK (0x7u << SAG_FT_INGRESS_SHIFT)
+#define SAG_FT_EGRESS_SHIFT 4u
+#define SAG_FT_EGRESS_MASK (0xFFu << SAG_FT_EGRESS_SHIFT)
+#define SAG_FT_CLASS_SHIFT 12u
+#define SAG_FT_CLASS_MASK (0x7u << SAG_FT_CLASS_SHIFT)
+#define SAG_FT_BYTES_SHIFT 15u
+#define SAG_FT_BYTES_MASK (0x7FFu << SAG_FT_BYTES_SHIFT)
+#define SAG_FT_LO_OFFSET_SHIFT 26u
+#define SAG_FT_LO_OFFSET_MASK (0x3Fu << SAG_FT_LO_OFFSET_SHIFT)
+#define SAG_FT_HI_OFFSET_SHIFT 0u
+#define SAG_FT_HI_OFFSET_MASK (0x1FFFFu << SAG_FT_HI_OFFSET_SHIFT)
+#define SAG_FT_HI_PCODE_SHIFT 17u
+#define SAG_FT_HI_PCODE_MASK (0x7u << SAG_FT_HI_PCODE_SHIFT)
+
+/* Placement record read back through RB_DATA[0] */
+#define SAG_RECORD_SLOT_MASK 0x7FFFu
+
+/* Filter drop reasons */
+#define SAG_R_PASS 0u
+#define SAG_R_UNMATCHED 1u
+#define SAG_R_INACTIVE 2u
+#define SAG_R_BLOCKED 3u
+#define SAG_R_WRONG_PORT 4u
+#define SAG_R_TOO_LONG 5u
+#define SAG_R_GATE_CLOSED 6u
+#define SAG_R_DUPLICATE 7u
+
+#endif
