@@ -1,0 +1,383 @@
+// Transmission selection testbench
+
+`timescale 1ps / 1ps
+
+// Model arithmetic runs in plain integers and narrows on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_tx_sel;
+  import sag_pkg::*;
+
+  localparam int unsigned PERIOD_PS = 1876;
+  localparam int unsigned WATCHDOG = 200_000;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic [ 7:0]              gate;
+  logic                     hold;
+  logic [15:0]              close_sched;
+  logic [15:0]              close_other;
+  logic [ 7:0]              sched;
+  logic [ 7:0]              express;
+  logic [ 7:0]              q_valid;
+  logic [ 7:0][BYTES_W-1:0] q_len;
+  logic [ 7:0]              q_pop;
+  logic                     tx_express;
+  logic                     mm_exp_busy;
+  logic                     mm_pre_busy;
+  logic                     overrun;
+
+  sag_tx_sel u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_gate       (gate),
+      .i_hold       (hold),
+      .i_close_sched(close_sched),
+      .i_close_other(close_other),
+      .i_sched      (sched),
+      .i_express    (express),
+      .i_q_valid    (q_valid),
+      .i_q_len      (q_len),
+      .o_q_pop      (q_pop),
+      .o_tx_express (tx_express),
+      .i_mm_exp_busy(mm_exp_busy),
+      .i_mm_pre_busy(mm_pre_busy),
+      .o_overrun    (overrun)
+  );
+
+  initial clk = 1'b0;
+  always #(PERIOD_PS / 2) clk = !clk;
+
+  // Reference model state
+  int unsigned       errors;
+  int unsigned       cycles;
+  int unsigned       n_exp_pops;
+  int unsigned       n_pre_pops;
+  int unsigned       n_overruns;
+  int unsigned       n_fit_refused;
+  bit                m_exp_prev;
+  bit                m_in_flight;
+  bit                m_reported;
+  logic        [2:0] m_class;
+  bit                m_overrun_due;
+
+  // Expected selection of this cycle
+  function automatic void model_pick(output logic [7:0] pop, output bit is_exp);
+    int unsigned wire_ns;
+    int unsigned limit;
+    pop = '0;
+    is_exp = 0;
+    for (int c = 7; c >= 0; c--) begin
+      wire_ns = 8 * (int'(q_len[c]) + 20);
+      limit   = sched[c] ? 32'(close_sched) : 32'(close_other);
+      if (q_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp_prev
+          && wire_ns <= limit) begin
+        pop[c] = 1'b1;
+        is_exp = 1;
+        return;
+      end
+    end
+    for (int c = 7; c >= 0; c--) begin
+      if (q_valid[c] && gate[c] && !express[c] && !hold && !mm_pre_busy) begin
+        pop[c] = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  // Compare just before each rising edge and advance the model
+  always begin
+    logic [7:0] exp_pop;
+    bit         exp_is_exp;
+    bit         exp_overrun_now;
+    @(negedge clk);
+    #(PERIOD_PS / 2 - 50);
+    if (!rst_n) begin
+      m_exp_prev    <= 0;
+      m_in_flight   <= 0;
+      m_reported    <= 0;
+      m_class       <= 0;
+      m_overrun_due <= 0;
+    end else begin
+      cycles++;
+      model_pick(exp_pop, exp_is_exp);
+      if (q_pop !== exp_pop || (exp_pop != 0 && tx_express !== exp_is_exp)) begin
+        errors++;
+        $display("gate %b valid %b exp %b sched %b cs %0d co %0d busy %b lens %p", gate, q_valid,
+                 express, sched, close_sched, close_other, mm_exp_busy, q_len);
+        $error("cycle %0d: pop %b express %b, model %b express %b", cycles, q_pop, tx_express,
+               exp_pop, exp_is_exp);
+      end
+      if (overrun !== m_overrun_due) begin
+        errors++;
+        $error("cycle %0d: overrun %b, model %b", cycles, overrun, m_overrun_due);
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (q_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp_prev
+            && 8 * (int'(q_len[c]) + 20) > (sched[c] ? 32'(close_sched) : 32'(close_other))) begin
+          n_fit_refused++;
+        end
+      end
+      if (exp_pop != 0) begin
+        if (exp_is_exp) n_exp_pops++;
+        else n_pre_pops++;
+      end
+      if (m_overrun_due) n_overruns++;
+
+      // A frame in flight overruns when its gate is shut while the channel is busy
+      exp_overrun_now = m_in_flight && !m_reported && mm_exp_busy && !gate[m_class];
+      m_overrun_due <= exp_overrun_now;
+      m_exp_prev <= exp_is_exp;
+      if (exp_is_exp) begin
+        m_in_flight <= 1;
+        m_reported  <= 0;
+        for (int c = 0; c < 8; c++) if (exp_pop[c]) m_class <= c;
+      end else begin
+        if (!mm_exp_busy && !m_exp_prev) m_in_flight <= 0;
+        if (exp_overrun_now) m_reported <= 1;
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic idle_inputs();
+    gate        = '0;
+    hold        = 1'b0;
+    close_sched = 16'hFFFF;
+    close_other = 16'hFFFF;
+    sched       = '0;
+    express     = '0;
+    q_valid     = '0;
+    q_len       = '{default: 11'd64};
+    mm_exp_busy = 1'b0;
+    mm_pre_busy = 1'b0;
+  endtask
+
+  task automatic step(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic expect_pop(logic [7:0] pop, bit is_exp, string what);
+    #1;
+    if (q_pop !== pop || (pop != 0 && tx_express !== is_exp)) begin
+      errors++;
+      $error("%s: pop %b express %b, wanted %b express %b", what, q_pop, tx_express, pop, is_exp);
+    end
+  endtask
+
+  task automatic test_length_limit();
+    int unsigned lens[4] = '{64, 65, 1000, 1522};
+    $display("length_limit: exact limit on scheduled and other close times");
+    foreach (lens[i]) begin
+      idle_inputs();
+      express = 8'hC0;
+      sched   = 8'h80;
+      gate    = 8'hFF;
+      q_len[7] = 11'(lens[i]);
+      q_len[6] = 11'(lens[i]);
+
+      // Scheduled class against the scheduled close time
+      q_valid = 8'h80;
+      close_sched = 16'(8 * (lens[i] + 20));
+      close_other = 16'd0;
+      expect_pop(8'h80, 1, $sformatf("len %0d at the limit", lens[i]));
+      step(2);
+      close_sched = 16'(8 * (lens[i] + 20) - 1);
+      expect_pop(8'h00, 0, $sformatf("len %0d one ns short", lens[i]));
+      step(2);
+
+      // Unscheduled express class against the other close time
+      q_valid = 8'h40;
+      close_sched = 16'd0;
+      close_other = 16'(8 * (lens[i] + 20));
+      expect_pop(8'h40, 1, $sformatf("len %0d other at the limit", lens[i]));
+      step(2);
+      close_other = 16'(8 * (lens[i] + 20) - 1);
+      expect_pop(8'h00, 0, $sformatf("len %0d other one ns short", lens[i]));
+      step(2);
+    end
+  endtask
+
+  task automatic test_express_vs_pre();
+    $display("express_vs_pre: express wins, preemptable follows, no back-to-back express");
+    idle_inputs();
+    express = 8'h80;
+    sched   = 8'h80;
+    gate    = 8'hFF;
+    q_valid = 8'h81;
+    expect_pop(8'h80, 1, "express over preemptable");
+    step(1);
+    expect_pop(8'h01, 0, "preemptable in the cycle after the express start");
+    step(1);
+    expect_pop(8'h80, 1, "express again after a gap");
+    step(1);
+    mm_exp_busy = 1'b1;
+    expect_pop(8'h01, 0, "preemptable while express busy");
+    step(1);
+    expect_pop(8'h01, 0, "preemptable while express stays busy");
+    mm_pre_busy = 1'b1;
+    expect_pop(8'h00, 0, "nothing while both busy");
+    step(1);
+    mm_exp_busy = 1'b0;
+    expect_pop(8'h80, 1, "express once idle");
+    step(1);
+  endtask
+
+  task automatic test_hold();
+    $display("hold: hold stops preemptable frames, not express ones");
+    idle_inputs();
+    express = 8'h20;
+    gate    = 8'hFF;
+    q_valid = 8'h13;
+    hold    = 1'b1;
+    expect_pop(8'h00, 0, "preemptable held");
+    step(1);
+    q_valid = 8'h33;
+    expect_pop(8'h20, 1, "express under hold");
+    step(1);
+    expect_pop(8'h00, 0, "held after the express start");
+    hold = 1'b0;
+    expect_pop(8'h10, 0, "preemptable after release");
+    step(1);
+    gate = 8'hEF;
+    expect_pop(8'h20, 1, "express with class 4 closed");
+    step(1);
+    expect_pop(8'h02, 0, "closed gate skips class 4");
+    step(1);
+  endtask
+
+  task automatic test_overrun();
+    $display("overrun: gate closes under a busy express frame");
+    idle_inputs();
+    express = 8'h40;
+    sched   = 8'h40;
+    gate    = 8'hFF;
+    q_valid = 8'h40;
+    expect_pop(8'h40, 1, "express start");
+    step(1);
+    q_valid = 8'h00;
+    mm_exp_busy = 1'b1;
+    step(3);
+    gate = 8'hBF;
+    step(6);
+    gate = 8'hFF;
+    step(2);
+    gate = 8'hBF;
+    step(3);
+    mm_exp_busy = 1'b0;
+    gate = 8'hFF;
+    step(2);
+
+    // Second frame ends before the gate closes
+    q_valid = 8'h40;
+    expect_pop(8'h40, 1, "second express start");
+    step(1);
+    q_valid = 8'h00;
+    mm_exp_busy = 1'b1;
+    step(4);
+    mm_exp_busy = 1'b0;
+    step(1);
+    gate = 8'hBF;
+    step(4);
+  endtask
+
+  task automatic test_priority();
+    $display("priority: highest eligible class wins");
+    idle_inputs();
+    gate = 8'hFF;
+    for (int c = 7; c >= 0; c--) begin
+      q_valid = 8'hFF >> (7 - c);
+      expect_pop(8'(1 << c), 0, $sformatf("preemptable class %0d", c));
+      step(1);
+    end
+    express = 8'h0F;
+    q_valid = 8'h0F;
+    close_other = 16'd700;
+    q_len = '{default: 11'd64};
+    q_len[3] = 11'd100;
+    expect_pop(8'h04, 1, "class 3 too long, class 2 fits");
+    step(1);
+    expect_pop(8'h00, 0, "no express in the next cycle");
+    step(1);
+  endtask
+
+  task automatic test_random(int unsigned n);
+    $display("random: %0d cycles against the model", n);
+    idle_inputs();
+    repeat (n) begin
+      step(1);
+      gate        = 8'($urandom);
+      hold        = ($urandom % 4) == 0;
+      sched       = 8'($urandom);
+      express     = sched | 8'($urandom & $urandom);
+      close_sched = 16'($urandom % 14000);
+      close_other = ($urandom % 8 == 0) ? 16'hFFFF : 16'($urandom % 14000);
+      q_valid     = 8'($urandom);
+      for (int c = 0; c < 8; c++) begin
+        int unsigned len;
+        len = $urandom % 1459;
+        q_len[c] = 11'(len + 64);
+      end
+      mm_exp_busy = ($urandom % 3) == 0;
+      mm_pre_busy = ($urandom % 3) == 0;
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    #(longint'(PERIOD_PS) * WATCHDOG);
+    $display("RESULT FAIL watchdog");
+    $finish;
+  end
+
+  initial begin
+    string       test;
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    errors = 0;
+    cycles = 0;
+    n_exp_pops = 0;
+    n_pre_pops = 0;
+    n_overruns = 0;
+    n_fit_refused = 0;
+    void'($urandom(seed));
+    $display("tb_tx_sel: test %s seed %0d", test, seed);
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    step(1);
+    case (test)
+      "length_limit":   test_length_limit();
+      "express_vs_pre": test_express_vs_pre();
+      "hold":           test_hold();
+      "overrun":        test_overrun();
+      "priority":       test_priority();
+      "random":         test_random(50_000);
+      default: begin
+        $display("RESULT FAIL unknown test %s", test);
+        $finish;
+      end
+    endcase
+    step(2);
+    $display(
+        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length",
+        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused);
+    if (errors == 0 && test == "overrun" && n_overruns != 1) begin
+      errors++;
+      $error("overrun: %0d pulses, wanted 1", n_overruns);
+    end
+    if (errors == 0 && test == "random" && (n_exp_pops == 0 || n_pre_pops == 0
+        || n_overruns == 0 || n_fit_refused == 0)) begin
+      errors++;
+      $error("random: a case was never reached");
+    end
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,446 @@
+// Ingress stream filter
+
+module sag_ingress_filter
+  import sag_pkg::*;
+  import sag_flt_pkg::*;
+#(
+    parameter int unsigned PORTS   = 8,
+    parameter int unsigned STREAMS = 256,
+    parameter int unsigned IDX_W   = $clog2(STREAMS),
+    parameter int unsigned REC_W   = IDX_W + INST_W
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    // Only the base, the threshold and the scheduled classes are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t        i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [15:0] i_act_early,
+    input logic [15:0] i_act_late,
+
+    // Request and response channels
+    input  logic     [PORTS-1:0] i_req_valid,
+    output logic     [PORTS-1:0] o_req_ready,
+    input  flt_req_t [PORTS-1:0] i_req,
+    output logic     [PORTS-1:0] o_rsp_valid,
+    output flt_rsp_t [PORTS-1:0] o_rsp,
+
+    // Active filter table and placement records, one cycle latency
+    output logic                              o_ft_en,
+    output logic      [IDX_W-1:0]             o_ft_addr,
+    // Reserved entry bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ft_entry_t                         i_ft_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [PORTS-1:0]             o_rec_en,
+    output logic      [PORTS-1:0][ REC_W-1:0] o_rec_addr,
+    input  logic      [PORTS-1:0][SLOT_W-1:0] i_rec_data,
+
+    // Software access
+    input  logic             i_unblock_valid,
+    input  logic [IDX_W-1:0] i_unblock_idx,
+    input  logic             i_rb_req,
+    input  logic [IDX_W-1:0] i_rb_index,
+    output logic             o_rb_ack,
+    output logic [    255:0] o_rb_data,
+
+    // Events
+    output logic             o_blocked_event,
+    output logic [PORTS-1:0] o_unmatched_drop,
+    output logic             o_sweeping
+);
+
+  // Stage of each step, counted from the accept cycle
+  localparam int unsigned ST_FT = 1;
+  localparam int unsigned ST_INST = 10;
+  localparam int unsigned ST_STATE = 17;
+  localparam int unsigned ST_REC = 20;
+  localparam int unsigned ST_RSP = 21;
+  localparam int unsigned LATENCY = ST_RSP + 1;
+  localparam int unsigned CHAN_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+
+  logic sweeping;
+
+  // Issue slots every other cycle, so reads and writes of the counter RAM never meet
+  logic phase_r;
+  logic slot_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= 1'b0;
+    end else begin
+      phase_r <= !phase_r;
+    end
+  end
+
+  assign slot_free = i_rst_n && !sweeping && !phase_r;
+
+  // Hold an unblock until it gets a slot. An unblock during the sweep is dropped,
+  // because the sweep clears every block anyway.
+  logic             unblock_pend_r;
+  logic [IDX_W-1:0] unblock_idx_r;
+  logic             take_unblock;
+  logic             take_read;
+  logic             read_busy_r;
+
+  assign take_unblock = slot_free && unblock_pend_r;
+  assign take_read    = slot_free && !unblock_pend_r && i_rb_req && !read_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unblock_pend_r <= 1'b0;
+      read_busy_r    <= 1'b0;
+    end else begin
+      unblock_pend_r <= (unblock_pend_r && !take_unblock) || (i_unblock_valid && !sweeping);
+      if (take_read) begin
+        read_busy_r <= 1'b1;
+      end else if (o_rb_ack) begin
+        read_busy_r <= 1'b0;
+      end
+    end
+    if (i_unblock_valid) begin
+      unblock_idx_r <= i_unblock_idx;
+    end
+  end
+
+  // Arbitrate the channels for the remaining slots
+  logic              frame_slot;
+  logic [ PORTS-1:0] grant;
+  logic [CHAN_W-1:0] grant_idx;
+  logic              grant_any;
+
+  assign frame_slot = slot_free && !unblock_pend_r && !(i_rb_req && !read_busy_r);
+
+  sag_flt_arb #(
+      .N(PORTS)
+  ) u_arb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_req_valid),
+      .i_sample(phase_r),
+      .i_take  (grant_any),
+      .o_grant (grant),
+      .o_index (grant_idx)
+  );
+
+  assign o_req_ready = grant & {PORTS{frame_slot}};
+  assign grant_any   = (i_req_valid & o_req_ready) != '0;
+
+  // Accept one operation into the pipeline, a read-back ahead of frames. A handle
+  // at or above STREAMS is treated as an inactive entry and counts nowhere.
+  flt_ctl_t    ctl_nxt;
+  flt_req_t    req_sel;
+  logic [31:0] ts_r;
+  flt_ctl_t    ctl_r[LATENCY];
+
+  assign req_sel = i_req[grant_idx];
+
+  always_comb begin
+    ctl_nxt = '0;
+    if (take_unblock) begin
+      ctl_nxt.op     = OP_UNBLOCK;
+      ctl_nxt.handle = 8'(unblock_idx_r);
+    end else if (take_read) begin
+      ctl_nxt.op     = OP_READ;
+      ctl_nxt.handle = 8'(i_rb_index);
+    end else if (grant_any) begin
+      ctl_nxt.op       = OP_FRAME;
+      ctl_nxt.chan     = PORT_W'(grant_idx);
+      ctl_nxt.match    = req_sel.match;
+      ctl_nxt.in_range = ({1'b0, req_sel.handle} < 9'(STREAMS));
+      ctl_nxt.handle   = req_sel.handle;
+      ctl_nxt.cls      = req_sel.cls;
+    end
+  end
+
+  logic [BYTES_W-1:0] len_r[ST_FT+1];
+
+  always_ff @(posedge i_clk) begin
+    ctl_r[0] <= ctl_nxt;
+    if (!i_rst_n) begin
+      ctl_r[0].op <= OP_NONE;
+    end
+    ts_r     <= req_sel.ts_ns;
+    len_r[0] <= req_sel.len;
+    len_r[1] <= len_r[0];
+  end
+
+  // Carry the control through the stages
+  logic frame_ft;
+  logic [PORTS_MAX-1:0] sched_any;
+
+  for (genvar s = 1; s < LATENCY; s++) begin : g_ctl
+    if (s == ST_FT + 1) begin : g_flags
+      // Check the entry fields as the table answers
+      always_ff @(posedge i_clk) begin
+        ctl_r[s]                <= ctl_r[s-1];
+        ctl_r[s].unmatched_drop <= !ctl_r[s-1].match && sched_any[ctl_r[s-1].cls];
+        ctl_r[s].inactive       <= !i_ft_data.active || !ctl_r[s-1].in_range;
+        ctl_r[s].wrong_port     <= i_ft_data.ingress != ctl_r[s-1].chan;
+        ctl_r[s].too_long       <= len_r[1] > i_ft_data.bytes;
+        ctl_r[s].egress         <= i_ft_data.egress;
+        ctl_r[s].ent_cls        <= i_ft_data.cls;
+        if (!i_rst_n) begin
+          ctl_r[s].op <= OP_NONE;
+        end
+      end
+    end else begin : g_carry
+      always_ff @(posedge i_clk) begin
+        ctl_r[s] <= ctl_r[s-1];
+        if (!i_rst_n) begin
+          ctl_r[s].op <= OP_NONE;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sched_any = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      sched_any |= i_cfg.port_cfg[p].sched;
+    end
+  end
+
+  // Read the active filter entry
+  assign frame_ft  = (ctl_r[ST_FT-1].op == OP_FRAME) && ctl_r[ST_FT-1].match;
+  assign o_ft_en   = frame_ft;
+  assign o_ft_addr = ctl_r[ST_FT-1].handle[IDX_W-1:0];
+
+  // Keep offset and period until the instance stage
+  logic [  POS_W-1:0] offset_r[ST_FT+1:ST_INST-1];
+  logic [PCODE_W-1:0] pcode_r [ST_FT+1:ST_INST-1];
+
+  always_ff @(posedge i_clk) begin
+    offset_r[ST_FT+1] <= i_ft_data.offset_ns;
+    pcode_r[ST_FT+1]  <= i_ft_data.pcode;
+    for (int s = ST_FT + 2; s < ST_INST; s++) begin
+      offset_r[s] <= offset_r[s-1];
+      pcode_r[s]  <= pcode_r[s-1];
+    end
+  end
+
+  // Find the position of the timestamp
+  logic [HYPER_W-1:0] pos_hyper;
+  logic [  POS_W-1:0] pos;
+
+  sag_flt_pos u_pos (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ts_ns  (ts_r),
+      .i_base_ns(i_cfg.base_ns),
+      .o_hyper  (pos_hyper),
+      .o_pos    (pos)
+  );
+
+  // Find the instance and the stream gate
+  logic [HYPER_W-1:0] inst_hyper;
+  logic [ INST_W-1:0] inst;
+  logic               inst_open;
+
+  sag_flt_inst u_inst (
+      .i_clk   (i_clk),
+      .i_hyper (pos_hyper),
+      .i_pos   (pos),
+      .i_offset(offset_r[ST_INST-1]),
+      .i_pcode (pcode_r[ST_INST-1]),
+      .i_early (i_act_early),
+      .i_late  (i_act_late),
+      .o_hyper (inst_hyper),
+      .o_inst  (inst),
+      .o_open  (inst_open)
+  );
+
+  // Keep per-stream state, counters and read-back
+  // Each stage reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  flt_ctl_t ctl_state;
+  flt_ctl_t ctl_rec;
+  flt_ctl_t ctl_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  flt_op_e  state_op;
+  reason_e  state_reason;
+
+  assign ctl_state = ctl_r[ST_STATE-1];
+
+  always_comb begin
+    state_op = ctl_state.op;
+    if (ctl_state.op == OP_FRAME && !(ctl_state.match && ctl_state.in_range)) begin
+      state_op = OP_NONE;
+    end
+  end
+
+  sag_flt_state #(
+      .STREAMS(STREAMS)
+  ) u_state (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_threshold    (i_cfg.block_threshold),
+      .i_op           (state_op),
+      .i_idx          (ctl_state.handle[IDX_W-1:0]),
+      .i_inactive     (ctl_state.inactive),
+      .i_wrong_port   (ctl_state.wrong_port),
+      .i_too_long     (ctl_state.too_long),
+      .i_closed       (!inst_open),
+      .i_hyper        (inst_hyper),
+      .i_inst         (inst),
+      .o_reason       (state_reason),
+      .o_blocked_event(o_blocked_event),
+      .o_rb_ack       (o_rb_ack),
+      .o_rb_data      (o_rb_data),
+      .o_sweeping     (sweeping)
+  );
+
+  assign o_sweeping = sweeping;
+
+  // Keep the instance until the record read
+  logic [INST_W-1:0] inst_r[ST_STATE:ST_REC-1];
+
+  always_ff @(posedge i_clk) begin
+    inst_r[ST_STATE] <= inst;
+    for (int s = ST_STATE + 1; s < ST_REC; s++) begin
+      inst_r[s] <= inst_r[s-1];
+    end
+  end
+
+  // Settle the verdict and read the placement records of a pass
+  reason_e reason;
+  reason_e reason_r;
+  logic    stream_pass;
+  logic    stream_pass_r;
+
+  assign ctl_rec = ctl_r[ST_REC-1];
+
+  always_comb begin
+    if (!ctl_rec.match) begin
+      reason = ctl_rec.unmatched_drop ? R_UNMATCHED : R_PASS;
+    end else if (!ctl_rec.in_range) begin
+      reason = R_INACTIVE;
+    end else begin
+      reason = state_reason;
+    end
+  end
+
+  assign stream_pass = (ctl_rec.op == OP_FRAME) && ctl_rec.match && (reason == R_PASS);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rec
+    assign o_rec_en[p]   = stream_pass && ctl_rec.egress[p];
+    assign o_rec_addr[p] = {ctl_rec.handle[IDX_W-1:0], inst_r[ST_REC-1]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    reason_r      <= reason;
+    stream_pass_r <= stream_pass;
+  end
+
+  // Answer on the request's own channel
+  flt_rsp_t             rsp_nxt;
+  flt_rsp_t             rsp_r;
+  logic     [PORTS-1:0] rsp_valid_r;
+  logic     [PORTS-1:0] unmatched_r;
+
+  assign ctl_rsp = ctl_r[ST_RSP-1];
+
+  always_comb begin
+    rsp_nxt        = '0;
+    rsp_nxt.pass   = (reason_r == R_PASS);
+    rsp_nxt.reason = reason_r;
+    rsp_nxt.cls    = ctl_rsp.cls;
+    if (stream_pass_r) begin
+      rsp_nxt.egress = ctl_rsp.egress;
+      rsp_nxt.cls    = ctl_rsp.ent_cls;
+      for (int p = 0; p < PORTS; p++) begin
+        if (ctl_rsp.egress[p]) begin
+          rsp_nxt.elig[p] = i_rec_data[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= '0;
+      unmatched_r <= '0;
+    end else begin
+      rsp_valid_r <= '0;
+      unmatched_r <= '0;
+      if (ctl_rsp.op == OP_FRAME) begin
+        rsp_valid_r[ctl_rsp.chan[CHAN_W-1:0]] <= 1'b1;
+        unmatched_r[ctl_rsp.chan[CHAN_W-1:0]] <= (reason_r == R_UNMATCHED);
+      end
+    end
+    rsp_r <= rsp_nxt;
+  end
+
+  assign o_rsp_valid      = rsp_valid_r;
+  assign o_unmatched_drop = unmatched_r;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rsp
+    assign o_rsp[p] = rsp_r;
+  end
+
+`ifndef SYNTHESIS
+  logic [PORTS-1:0] accepted;
+
+  assign accepted = i_req_valid & o_req_ready;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_chk
+    a_valid_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[p] && !o_req_ready[p] |=> i_req_valid[p] && $stable(
+        i_req[p]
+    ));
+    a_rsp_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accepted[p] |-> ##LATENCY o_rsp_valid[p]);
+  end
+
+  // Track accepted requests to their answers
+  logic [PORTS-1:0] accepted_hist_r[LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_hist_r <= '{default: '0};
+    end else begin
+      accepted_hist_r[0] <= accepted;
+      for (int s = 1; s < LATENCY; s++) begin
+        accepted_hist_r[s] <= accepted_hist_r[s-1];
+      end
+    end
+  end
+
+  a_rsp_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid == accepted_hist_r[LATENCY-1]);
+
+  a_ready_onehot :
+  assert property (@(posedge i_clk) $onehot0(o_req_ready));
+  a_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_req_ready == '0);
+  a_ready_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweeping |-> o_req_ready == '0);
+  a_rsp_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rsp_valid));
+  a_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctl_nxt.op != OP_NONE |=> ctl_nxt.op == OP_NONE);
+  a_one_slot_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_unblock, take_read, grant_any}
+  ));
+  a_unblock_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_unblock_valid |-> !unblock_pend_r || take_unblock);
+  a_rb_ack_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_ack |-> read_busy_r);
+  a_ts_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_any |-> req_sel.ts_ns < NS_PER_SEC);
+  a_pos_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctl_r[ST_INST-1].op == OP_FRAME |-> pos < POS_W'(CYCLE_NS) && pos_hyper < HYPER_W'(HYPER_PER_SEC));
+  a_rec_onehot_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_en != '0 |-> ctl_rec.op == OP_FRAME);
+`endif
+
+endmodule
