@@ -1,0 +1,1023 @@
+// Gate executor unit testbench
+`timescale 1ps / 1ps
+
+module tb_gate_unit;
+  import sag_pkg::*;
+
+  localparam int PORTS = 8;
+  localparam int LEAD = 8;
+  localparam int RECOVER = 64;
+  localparam int MAXC = 240_000;
+  localparam int NL = 4;
+  localparam longint CYC = 64'sd8_000_000;
+  localparam longint NSEC = 64'sd1_000_000_000;
+  localparam longint SLOT = 64'sd256;
+  localparam longint HOLD_ADV = 64'sd1216;
+  localparam int HOLDOVER = 2000;
+  localparam logic [31:0] NOMINAL = 32'h01E0_418A;
+
+  // The unit treats a commit as ready for decisions of output cycles from this many cycles
+  // after the i_sw_ready pulse, while it reduces the change time and fetches the new lists.
+  localparam int READY_LAT = 24;
+
+  // List kinds
+  localparam int K_PLAIN = 0;
+  localparam int K_WRAP = 1;
+  localparam int K_SLOT0 = 2;
+  localparam int K_DENSE = 3;
+  localparam int K_SINGLE = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #938 clk = ~clk;
+
+  // DUT ports
+  cfg_t                         cfg;
+  cfg_t                         ccfg;
+  logic                         base_written;
+  logic       [     47:0]       ptp_sec;
+  logic       [     31:0]       ptp_ns;
+  logic                         ptp_valid;
+  logic                         sw_ready;
+  logic                         sw_cancel;
+  ptp_t                         change_time;
+  logic                         decided;
+  logic                         swap;
+  logic                         late;
+  logic                         active;
+  logic       [     15:0]       act_early;
+  logic       [     15:0]       act_late;
+  logic       [PORTS-1:0][ 7:0] act_sched;
+  logic       [PORTS-1:0]       ex_act_en;
+  logic       [PORTS-1:0][ 7:0] ex_act_addr;
+  gcl_entry_t [PORTS-1:0]       ex_act_data;
+  logic       [PORTS-1:0]       ex_new_en;
+  logic       [PORTS-1:0][ 7:0] ex_new_addr;
+  gcl_entry_t [PORTS-1:0]       ex_new_data;
+  logic       [PORTS-1:0][ 8:0] shadow_count;
+  logic       [PORTS-1:0][ 8:0] active_count;
+  logic       [PORTS-1:0][ 7:0] gate_state;
+  logic       [PORTS-1:0]       hold;
+  logic       [PORTS-1:0][15:0] close_sched;
+  logic       [PORTS-1:0][15:0] close_other;
+  logic       [     14:0]       cur_slot;
+  logic                         cur_slot_valid;
+  logic                         safe;
+  logic                         synced;
+  logic                         holdover;
+  logic                         step;
+  logic                         safe_enter;
+
+  sag_gate_unit #(
+      .PORTS(PORTS)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_ccfg          (ccfg),
+      .i_base_written  (base_written),
+      .i_ptp_sec       (ptp_sec),
+      .i_ptp_ns        (ptp_ns),
+      .i_ptp_valid     (ptp_valid),
+      .i_sw_ready      (sw_ready),
+      .i_sw_cancel     (sw_cancel),
+      .i_change_time   (change_time),
+      .o_decided       (decided),
+      .o_swap          (swap),
+      .o_late          (late),
+      .o_active        (active),
+      .o_act_early     (act_early),
+      .o_act_late      (act_late),
+      .o_act_sched     (act_sched),
+      .o_ex_act_en     (ex_act_en),
+      .o_ex_act_addr   (ex_act_addr),
+      .i_ex_act_data   (ex_act_data),
+      .o_ex_new_en     (ex_new_en),
+      .o_ex_new_addr   (ex_new_addr),
+      .i_ex_new_data   (ex_new_data),
+      .i_shadow_count  (shadow_count),
+      .i_active_count  (active_count),
+      .o_gate_state    (gate_state),
+      .o_hold          (hold),
+      .o_close_sched   (close_sched),
+      .o_close_other   (close_other),
+      .o_cur_slot      (cur_slot),
+      .o_cur_slot_valid(cur_slot_valid),
+      .o_safe          (safe),
+      .o_synced        (synced),
+      .o_holdover      (holdover),
+      .o_step          (step),
+      .o_safe_enter    (safe_enter)
+  );
+
+  // Lists known to the testbench
+  gcl_entry_t       lists  [NL][PORTS] [256];
+  int               lcnt   [NL][PORTS];
+  logic       [7:0] lsched [NL][PORTS];
+
+  // Bank model, list RAMs answer one cycle after a read
+  gcl_entry_t       mem    [ 2][PORTS] [256];
+  int               mcnt   [ 2][PORTS];
+  logic             bank_r;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (ex_act_en[p]) ex_act_data[p] <= mem[bank_r][p][ex_act_addr[p]];
+      if (ex_new_en[p]) ex_new_data[p] <= mem[!bank_r][p][ex_new_addr[p]];
+    end
+    if (!rst_n) begin
+      bank_r <= 1'b0;
+    end else if (swap) begin
+      bank_r <= !bank_r;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      active_count[p] = 9'(mcnt[bank_r][p]);
+      shadow_count[p] = 9'(mcnt[!bank_r][p]);
+    end
+  end
+
+  // Input time per input cycle, model time per output cycle
+  longint tq             [MAXC];
+  bit     vq             [MAXC];
+  longint mt             [MAXC];
+  longint basek          [MAXC];
+  bit     skip           [MAXC];
+  bit     skip_stat      [MAXC];
+  bit     safe_exp       [MAXC];
+  bit     ho_exp         [MAXC];
+  int     ncyc;
+
+  // Events by input cycle
+  int     ev_ready       [int];
+  longint ev_ctime       [int];
+  bit     ev_cancel      [int];
+  longint ev_base        [int];
+  int     win_at         [   $];
+  int     win_kind       [   $];
+  int     steps_expected;
+  int     safe_expected;
+
+  // Generator state
+  longint t0;
+  longint rel_fs;
+  longint rate_fs;
+  int     gc;
+  bit     gvalid;
+  longint base0;
+  longint base_now;
+  int     seed;
+  string  test;
+
+  function automatic longint posof(input longint t, input longint b);
+    longint d;
+    d = (t - b) % CYC;
+    if (d < 0) d += CYC;
+    return d;
+  endfunction
+
+  function automatic longint now_pos();
+    return posof(t0 + rel_fs / 1_000_000, base_now);
+  endfunction
+
+  // Advance the time source by n cycles
+  task automatic adv(input int n);
+    for (int i = 0; i < n; i++) begin
+      tq[gc] = t0 + rel_fs / 1_000_000;
+      vq[gc] = gvalid;
+      rel_fs += rate_fs;
+      gc++;
+    end
+  endtask
+
+  // Advance until the position reaches target
+  task automatic adv_to(input longint target);
+    longint d;
+    d = target - now_pos();
+    if (d <= 0) d += CYC;
+    adv(int'(d * 1_000_000 / rate_fs));
+  endtask
+
+  // Step the time by delta ns before the next sample
+  task automatic step_by(input longint delta, input bit counted);
+    rel_fs += delta * 1_000_000;
+    win_at.push_back(gc);
+    win_kind.push_back(1);
+    if (counted) steps_expected++;
+  endtask
+
+  // Drop valid for n samples
+  task automatic drop(input int n);
+    gvalid = 1'b0;
+    adv(n);
+    gvalid = 1'b1;
+    win_at.push_back(gc);
+    win_kind.push_back(2);
+    if (n > HOLDOVER) safe_expected++;
+  endtask
+
+  // Build one list from occupied runs in slots
+  task automatic build_list(input int li, input int p, input int kind, input logic [7:0] sched);
+    longint rs     [$];
+    longint re     [$];
+    longint s;
+    longint len;
+    longint gap;
+    longint seg_s  [$];
+    longint seg_e  [$];
+    bit     seg_occ[$];
+    longint cur;
+    int     n;
+    int     gaps   [6] = '{1, 4, 5, 6, 10, 24};
+    longint tail0;
+    longint tail1;
+
+    // Head runs
+    s = 4;
+    if (kind == K_WRAP) begin
+      rs.push_back(0);
+      re.push_back(3);
+    end
+    if (kind == K_SLOT0) begin
+      rs.push_back(0);
+      re.push_back(2);
+    end
+    if (kind != K_SINGLE) begin
+      while (s < 150) begin
+        len = (kind == K_DENSE) ? 1 : 1 + $urandom_range(0, 3);
+        gap = (kind == K_DENSE) ? 1 : gaps[$urandom_range(0, 5)];
+        rs.push_back(s);
+        re.push_back(s + len);
+        s += len + gap;
+      end
+
+      // Tail runs
+      tail0 = 31250 - 150;
+      tail1 = (kind == K_SLOT0) ? 31250 - 10 : (kind == K_WRAP) ? 31250 - 4 : 31250 - 3;
+      s = tail0;
+      while (s < tail1 && rs.size() < 120) begin
+        len = (kind == K_DENSE) ? 1 : 1 + $urandom_range(0, 3);
+        gap = (kind == K_DENSE) ? 1 : gaps[$urandom_range(0, 5)];
+        if (s + len > tail1) len = tail1 - s;
+        rs.push_back(s);
+        re.push_back(s + len);
+        s += len + gap;
+      end
+      if (kind == K_WRAP) begin
+        rs.push_back(31250 - 2);
+        re.push_back(31250);
+      end
+    end
+
+    // Segments in ns
+    cur = 0;
+    foreach (rs[i]) begin
+      if (rs[i] * SLOT > cur) begin
+        seg_s.push_back(cur);
+        seg_e.push_back(rs[i] * SLOT);
+        seg_occ.push_back(1'b0);
+      end
+      if (seg_occ.size() > 0 && seg_occ[$] && seg_e[$] == rs[i] * SLOT) begin
+        seg_e[$] = re[i] * SLOT;
+      end else begin
+        seg_s.push_back(rs[i] * SLOT);
+        seg_e.push_back(re[i] * SLOT);
+        seg_occ.push_back(1'b1);
+      end
+      cur = re[i] * SLOT;
+    end
+    if (cur < CYC) begin
+      seg_s.push_back(cur);
+      seg_e.push_back(CYC);
+      seg_occ.push_back(1'b0);
+    end
+    n = seg_s.size();
+    if (n > 256) $fatal(1, "list too long");
+
+    // Entries with hold and rise
+    for (int i = 0; i < n; i++) begin
+      gcl_entry_t e;
+      e = '0;
+      e.start_ns = POS_W'(seg_s[i]);
+      e.gate = seg_occ[i] ? sched : ~sched;
+      e.hold = seg_occ[i];
+      lists[li][p][i] = e;
+    end
+    lcnt[li][p]   = n;
+    lsched[li][p] = sched;
+    if (n > 1) begin
+      for (int i = 0; i < n; i++) begin
+        // Each free entry finds the next run start, cyclically
+        if (!seg_occ[i]) begin
+          longint gs;
+          longint ge;
+          longint es;
+          longint ee;
+          longint r;
+          gs = seg_s[i];
+          if (i == 0 && !seg_occ[n-1]) continue;
+          es = seg_s[i];
+          ge = seg_e[i];
+          if (i == n - 1 && !seg_occ[0]) ge = CYC + seg_e[0];
+          r = ge - HOLD_ADV;
+          if (ge - gs <= HOLD_ADV) begin
+            lists[li][p][i].hold = 1'b1;
+            if (i == n - 1 && !seg_occ[0]) lists[li][p][0].hold = 1'b1;
+          end else if (i == n - 1 && !seg_occ[0] && r >= CYC) begin
+            // Rise in entry 0
+            r -= CYC;
+            if (r > seg_e[0] - 64) r = seg_e[0] - 64;
+            if (r < 64) lists[li][p][0].hold = 1'b1;
+            else begin
+              lists[li][p][0].rise = 1'b1;
+              lists[li][p][0].rise_ns = POS_W'(r);
+            end
+          end else begin
+            ee = seg_e[i];
+            if (r > ee - 64) r = ee - 64;
+            if (r < es + 64) lists[li][p][i].hold = 1'b1;
+            else begin
+              lists[li][p][i].rise = 1'b1;
+              lists[li][p][i].rise_ns = POS_W'(r);
+            end
+            if (i == n - 1 && !seg_occ[0]) lists[li][p][0].hold = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Force a rise exactly 64 ns after an entry start in a list
+  task automatic force_rise64(input int li, input int p);
+    for (int i = 1; i < lcnt[li][p] - 1; i++) begin
+      if (lists[li][p][i].rise && lists[li][p][i+1].start_ns - lists[li][p][i].start_ns >= 256) begin
+        lists[li][p][i].rise_ns = lists[li][p][i].start_ns + 23'd64;
+        return;
+      end
+    end
+  endtask
+
+  // Build a set of lists for every port
+  task automatic build_set(input int li, input int main_kind, input bit swap_special);
+    for (int p = 0; p < PORTS; p++) begin
+      logic [7:0] sched;
+      int kind;
+      sched = 8'($urandom_range(1, 254));
+      kind  = main_kind;
+      if (p == 6) kind = swap_special ? K_SINGLE : K_DENSE;
+      if (p == 7) kind = swap_special ? K_DENSE : K_SINGLE;
+      build_list(li, p, kind, sched);
+      force_rise64(li, p);
+    end
+  endtask
+
+  // Load the shadow bank
+  task automatic load_shadow(input int li);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < lcnt[li][p]; i++) mem[!bank_r][p][i] = lists[li][p][i];
+      mcnt[!bank_r][p] = lcnt[li][p];
+    end
+  endtask
+
+  // Model time for output cycles
+  task automatic finish_gen();
+    int lastv;
+    int nbad;
+    ncyc  = gc;
+    lastv = -1;
+    nbad  = 0;
+    for (int k = 0; k < ncyc + LEAD; k++) begin
+      int c;
+      c = k - LEAD;
+      basek[k] = base0;
+      foreach (ev_base[w]) if (c >= w) basek[k] = ev_base[w];
+      if (c < 0 || c >= ncyc) begin
+        mt[k] = (c < 0) ? tq[0] : tq[ncyc-1];
+        safe_exp[k] = 1'b0;
+        ho_exp[k] = 1'b0;
+        continue;
+      end
+      if (vq[c]) begin
+        lastv = c;
+        mt[k] = tq[c];
+        nbad = 0;
+        safe_exp[k] = 1'b0;
+        ho_exp[k] = 1'b0;
+      end else begin
+        nbad++;
+        if (lastv < 0) mt[k] = tq[0];
+        else mt[k] = tq[lastv] + ((longint'(c - lastv) * longint'(NOMINAL)) >>> 24);
+        safe_exp[k] = nbad > HOLDOVER;
+        ho_exp[k]   = nbad <= HOLDOVER;
+      end
+    end
+
+    // Checks skip the resynchronizations and the time before the first one
+    for (int k = 0; k < ncyc + LEAD; k++) begin
+      skip[k] = (k < 80);
+      skip_stat[k] = (k < 80);
+    end
+    foreach (win_at[i]) begin
+      // Gate outputs look one cycle ahead of their time, status flags react at detection
+      for (int k = win_at[i] + LEAD - 1; k < win_at[i] + RECOVER && k < ncyc + LEAD; k++) begin
+        skip[k] = 1'b1;
+      end
+      for (int k = win_at[i] + 5; k < win_at[i] + RECOVER && k < ncyc + LEAD; k++) begin
+        skip_stat[k] = 1'b1;
+      end
+    end
+    foreach (ev_base[w]) begin
+      for (int k = w; k < w + RECOVER && k < ncyc + LEAD; k++) begin
+        skip[k] = 1'b1;
+        skip_stat[k] = 1'b1;
+      end
+    end
+  endtask
+
+  // First output cycle from k0 whose position crosses into the decision window
+  function automatic int first_window(input int k0, input longint margin);
+    longint thr;
+    thr = CYC - margin;
+    for (int k = k0; k < ncyc; k++) begin
+      longint pk;
+      longint pp;
+      pk = posof(mt[k], basek[k]);
+      pp = posof(mt[k-1], basek[k]);
+      if (pk >= thr && !(pp >= thr && pp <= pk)) return k;
+    end
+    return -1;
+  endfunction
+
+  // Time scenario of each test
+  longint margin;
+
+  task automatic start_time(input longint ppm);
+    longint s;
+    longint p0;
+    s = 64'sd4_900_000_000 + longint'($urandom_range(0, 100_000));
+    t0 = s * NSEC + NSEC - 64'sd20_000 - longint'($urandom_range(0, 5000));
+    p0 = CYC - 64'sd40_000 - longint'($urandom_range(0, 2000));
+    base0 = posof(t0, p0);
+    base0 += CYC * longint'($urandom_range(0, 100));
+    base_now = base0;
+    rate_fs = 64'sd1_876_000 + (64'sd1_876_000 * ppm) / 64'sd1_000_000;
+    rel_fs = 0;
+    gc = 0;
+    gvalid = 1'b0;
+    adv(4);
+    gvalid = 1'b1;
+    win_at.push_back(gc);
+    win_kind.push_back(2);
+  endtask
+
+  task automatic commit_at(input int c, input int li, input longint ctime);
+    ev_ready[c] = li;
+    ev_ctime[c] = ctime;
+  endtask
+
+  bit do_base;
+
+  // Common first switch, head of the first list, jump to its tail and the second switch
+  task automatic scenario_main(input int li_a, input int li_b, input bit do_steps,
+                               input bit do_drop, input bit do_cancel, input bit do_cross);
+
+    if (do_cancel) begin
+      commit_at(100, 3, 0);
+      ev_cancel[3000] = 1'b1;
+      commit_at(3500, li_a, -64'sd3_000_000);
+    end else begin
+      commit_at(100, li_a, -64'sd5);
+    end
+    adv_to(1000);
+    if (do_steps) begin
+      // Forward across a gate edge, backward, and the largest steps
+      adv_to(5 * 256 + 100);
+      step_by(5000, 1'b1);
+      adv(3000);
+      step_by(-7000, 1'b1);
+      adv(3000);
+      step_by(10_000, 1'b1);
+      adv(3000);
+      step_by(-10_000, 1'b1);
+      adv(3000);
+      step_by(NSEC, 1'b1);
+      adv(3000);
+    end
+    if (do_base) begin
+      // Move the base, which restarts the hypercycle 12,345 ns later
+      adv(2000);
+      base_now = base0 + 64'sd12_345;
+      ev_base[gc] = base_now;
+      win_at.push_back(gc);
+      win_kind.push_back(3);
+      adv(3000);
+    end
+    if (do_drop) begin
+      adv(2000);
+      drop(HOLDOVER / 2);
+      adv(2000);
+      drop(HOLDOVER + 1000);
+      adv(3000);
+    end
+    adv_to(30_000);
+
+    // Jump to the tail of the first list
+    step_by((CYC - 64'sd42_000) - now_pos(), 1'b1);
+
+    adv(300);
+    commit_at(gc, li_b, 0);
+    if (do_cross) begin
+      // Decided switch: back before the window, then across the boundary, then back again
+      adv_to(CYC - 64'sd2_500);
+      step_by(-6000, 1'b1);
+      adv_to(CYC - 64'sd1_500);
+      step_by(5000, 1'b1);
+      adv(3000);
+      step_by(-8000, 1'b1);
+    end
+    if (do_steps) begin
+      // Backward step while the switch is pending and not decided
+      adv(2000);
+      step_by(-3000, 1'b1);
+    end
+    adv_to(20_000);
+    if (do_steps) begin
+      // Forward step across the boundary with the new list active
+      step_by((CYC - 64'sd20_000) - now_pos(), 1'b1);
+      adv(2000);
+      adv_to(CYC - 64'sd3_000);
+      step_by(7000, 1'b1);
+      adv(4000);
+    end
+
+    // Run through the cycle end with the second list active
+    step_by((CYC - 64'sd15_000) - now_pos(), 1'b1);
+    adv_to(10_000);
+    adv(200);
+  endtask
+
+  // Switch ready just at or just after the decision cycle
+  task automatic scenario_ready_edge(input bit after);
+    int kd;
+    int r;
+    adv_to(20_000);
+    step_by((CYC - 64'sd50_000) - now_pos(), 1'b1);
+    adv_to(20_000);
+    finish_gen();
+    kd = first_window(200, margin);
+    r  = kd - READY_LAT + (after ? 1 : 0);
+    $display("[%0t] decision window at output cycle %0d, ready pulse at %0d", $time, kd, r);
+    commit_at(r, 1, 64'sd1000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) test = "edges";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    steps_expected = 0;
+    safe_expected = 0;
+    margin = 64'sd4096 + longint'($urandom_range(0, 2000));
+
+    // Lists: 1 wraps the boundary, 2 has a run at slot 0, 3 is cancelled
+    build_set(1, K_WRAP, 1'b0);
+    build_set(2, K_SLOT0, 1'b1);
+    build_set(3, K_PLAIN, 1'b0);
+    for (int p = 0; p < PORTS; p++) begin
+      $display("port %0d: list sizes %0d %0d %0d", p, lcnt[1][p], lcnt[2][p], lcnt[3][p]);
+    end
+
+    // Scenario
+    case (test)
+      "edges": begin
+        start_time(longint'($urandom_range(0, 400)) - 200);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "fast": begin
+        start_time(64'sd400_000);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "steps": begin
+        start_time(64'sd150);
+        scenario_main(1, 2, 1'b1, 1'b0, 1'b0, 1'b0);
+      end
+      "holdover": begin
+        start_time(64'sd2500);
+        scenario_main(1, 2, 1'b0, 1'b1, 1'b0, 1'b0);
+      end
+      "cancel": begin
+        start_time(-64'sd120);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b1, 1'b0);
+      end
+      "step_switch": begin
+        start_time(64'sd60);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b1);
+      end
+      "base_write": begin
+        do_base = 1'b1;
+        start_time(64'sd30);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "ready_ontime": begin
+        start_time(64'sd80);
+        scenario_ready_edge(1'b0);
+      end
+      "ready_late": begin
+        start_time(64'sd80);
+        scenario_ready_edge(1'b1);
+      end
+      default: begin
+        $display("RESULT FAIL unknown test %s", test);
+        $finish;
+      end
+    endcase
+    finish_gen();
+    $display("test %s seed %0d: %0d cycles, base %0d, margin %0d", test, seed, ncyc, base0, margin);
+  end
+
+  // Model switch state
+  bit           m_pend;
+  bit           m_dec;
+  bit           m_act;
+  bit           m_late;
+  int           m_ready_from;
+  int           m_kd;
+  int           m_new;
+  int           m_cur;
+  longint       m_ctime;
+  longint       m_bc;
+  logic   [7:0] m_sched      [PORTS];
+  int           m_swaps;
+  int           m_lates;
+
+  // Counters
+  int           errors;
+  int           checked;
+  int           step_seen;
+  int           safe_seen;
+  int           swap_seen;
+  int           late_seen;
+  int           last_bad     [int];
+  int           edge_at      [    8];
+
+  function automatic longint sat16(input longint v);
+    return (v >= 64'shFFFF) ? 64'shFFFF : ((v < 0) ? 0 : v);
+  endfunction
+
+  // Entry holding position x, by binary search
+  function automatic int find_entry(input int li, input int p, input longint x);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = lcnt[li][p] - 1;
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi + 1) / 2;
+      if (longint'(lists[li][p][mid].start_ns) <= x) lo = mid;
+      else hi = mid - 1;
+    end
+    return lo;
+  endfunction
+
+  // Time from tref until the group closes, following the list from entry j
+  function automatic longint close_of(input int li, input int p, input int j, input longint xabs,
+                                      input longint b, input longint tref, input logic [7:0] mask);
+    longint x;
+    longint h;
+    int     i;
+    x = posof(xabs, b);
+    h = xabs - x;
+    i = j;
+    if ((lists[li][p][j].gate & mask) == 0) return 0;
+    for (int n = 0; n < lcnt[li][p]; n++) begin
+      i++;
+      if (i == lcnt[li][p]) begin
+        i = 0;
+        h += CYC;
+      end
+      if ((lists[li][p][i].gate & mask) == 0) return h + longint'(lists[li][p][i].start_ns) - tref;
+    end
+    return 64'shFFFF_FFFF;
+  endfunction
+
+  function automatic longint open_time0(input int li, input int p, input logic [7:0] mask);
+    if ((lists[li][p][0].gate & mask) == 0) return 0;
+    return (lcnt[li][p] == 1) ? CYC : longint'(lists[li][p][1].start_ns);
+  endfunction
+
+  function automatic bit new_hold(input int li, input int p, input longint x);
+    gcl_entry_t e;
+    e = lists[li][p][lcnt[li][p]-1];
+    return (e.hold && longint'(e.start_ns) <= x) || (e.rise && longint'(e.rise_ns) <= x);
+  endfunction
+
+  task automatic mismatch(input int k, input string what, input longint got, input longint exp);
+    errors++;
+    if (errors <= 25) begin
+      $display("[%0t] cycle %0d: %s got %0d expected %0d (pos %0d)", $time, k, what, got, exp,
+               posof(mt[k], basek[k]));
+    end
+  endtask
+
+  // Record a mismatch inside a resynchronization window for the recovery measurement
+  task automatic note_recovery(input int k);
+    foreach (win_at[i]) begin
+      if (k >= win_at[i] + LEAD - 1 && k < win_at[i] + RECOVER) begin
+        last_bad[win_at[i]] = k;
+      end
+    end
+  endtask
+
+  // Check one output cycle against the model
+  task automatic check_cycle(input int k);
+    longint       tk;
+    longint       tk1;
+    longint       xabs;
+    longint       b;
+    longint       pk;
+    longint       px;
+    bit           bnd;
+    bit           swap_k;
+    bit           win;
+    logic   [7:0] g_exp    [PORTS];
+    bit           h_exp    [PORTS];
+    longint       cs_exp   [PORTS];
+    longint       co_exp   [PORTS];
+    bit           bad_gate;
+
+    tk = mt[k];
+    tk1 = mt[k+1];
+    xabs = tk1 - 1;
+    b = basek[k];
+    pk = posof(tk, b);
+    px = posof(xabs, b);
+    bnd = (pk == 0) || (pk + (tk1 - tk) > CYC);
+
+    // Decision in the first cycle of the window
+    if (m_pend && !m_dec && k >= m_ready_from) begin
+      longint thr;
+      longint pp;
+      thr = CYC - margin;
+      pp  = posof(mt[k-1], b);
+      if (pk >= thr && !(pp >= thr && pp <= pk) && !bnd) begin
+        if (tk + (CYC - pk) >= m_ctime) begin
+          m_dec  = 1'b1;
+          m_kd   = k;
+          m_late = (tk + (CYC - pk)) > m_bc;
+          $display("[%0t] model: decided at cycle %0d, late %0d", $time, k, m_late);
+        end
+      end
+    end
+    swap_k = m_dec && k > m_kd && bnd;
+    win = m_dec && !swap_k;
+
+    // Gate outputs per port
+    for (int p = 0; p < PORTS; p++) begin
+      logic [7:0] smask;
+      smask = m_act ? m_sched[p] : 8'h00;
+      if (safe_exp[k]) begin
+        g_exp[p]  = cfg.port_cfg[p].safe;
+        h_exp[p]  = 1'b0;
+        cs_exp[p] = 64'shFFFF;
+        co_exp[p] = 64'shFFFF;
+      end else if (swap_k) begin
+        int j;
+        logic [7:0] nmask;
+        nmask = lsched[m_new][p];
+        j = find_entry(m_new, p, px);
+        g_exp[p] = lists[m_new][p][j].gate;
+        h_exp[p] = lists[m_new][p][j].hold
+            || (lists[m_new][p][j].rise && longint'(lists[m_new][p][j].rise_ns) <= px);
+        cs_exp[p] = sat16(close_of(m_new, p, j, xabs, b, tk, nmask));
+        co_exp[p] = sat16(close_of(m_new, p, j, xabs, b, tk, ~nmask));
+      end else if (!m_act) begin
+        g_exp[p]  = cfg.port_cfg[p].dflt;
+        h_exp[p]  = win && new_hold(m_new, p, px);
+        cs_exp[p] = win ? sat16((CYC - pk) + open_time0(m_new, p, smask)) : 64'shFFFF;
+        co_exp[p] = win ? sat16((CYC - pk) + open_time0(m_new, p, ~smask)) : 64'shFFFF;
+      end else begin
+        int j;
+        longint cs;
+        longint co;
+        j = find_entry(m_cur, p, px);
+        g_exp[p] = lists[m_cur][p][j].gate;
+        h_exp[p] = lists[m_cur][p][j].hold
+            || (lists[m_cur][p][j].rise && longint'(lists[m_cur][p][j].rise_ns) <= px)
+            || (win && new_hold(m_new, p, px));
+        if (longint'(lists[m_cur][p][j].start_ns) >= pk && px >= pk && !skip[k]) begin
+          edge_at[int'(longint'(lists[m_cur][p][j].start_ns)-pk)%8]++;
+        end
+        if (lists[m_cur][p][j].rise && longint'(lists[m_cur][p][j].rise_ns) >= pk && px >= pk
+            && longint'(lists[m_cur][p][j].rise_ns) <= px && !skip[k]) begin
+          edge_at[int'(longint'(lists[m_cur][p][j].rise_ns)-pk)%8]++;
+        end
+        cs = close_of(m_cur, p, j, xabs, b, tk, smask);
+        co = close_of(m_cur, p, j, xabs, b, tk, ~smask);
+        if (win && cs > 0 && cs > (CYC - pk) + open_time0(m_new, p, smask)) begin
+          cs = (CYC - pk) + open_time0(m_new, p, smask);
+        end
+        if (win && co > 0 && co > (CYC - pk) + open_time0(m_new, p, ~smask)) begin
+          co = (CYC - pk) + open_time0(m_new, p, ~smask);
+        end
+        cs_exp[p] = sat16(cs);
+        co_exp[p] = sat16(co);
+      end
+    end
+
+    // Compare
+    bad_gate = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (gate_state[p] !== g_exp[p] || hold[p] !== h_exp[p]) bad_gate = 1'b1;
+      if (close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) bad_gate = 1'b1;
+    end
+    if (skip[k]) begin
+      if (bad_gate) note_recovery(k);
+    end else begin
+      checked++;
+      for (int p = 0; p < PORTS; p++) begin
+        if (gate_state[p] !== g_exp[p])
+          mismatch(k, $sformatf("gate[%0d]", p), gate_state[p], g_exp[p]);
+        if (hold[p] !== h_exp[p]) mismatch(k, $sformatf("hold[%0d]", p), hold[p], h_exp[p]);
+        if (close_sched[p] !== 16'(cs_exp[p]))
+          mismatch(k, $sformatf("close_sched[%0d]", p), close_sched[p], cs_exp[p]);
+        if (close_other[p] !== 16'(co_exp[p]))
+          mismatch(k, $sformatf("close_other[%0d]", p), close_other[p], co_exp[p]);
+      end
+    end
+    if (!skip_stat[k]) begin
+      if (decided !== win) mismatch(k, "decided", decided, win);
+      if (swap !== swap_k) mismatch(k, "swap", swap, swap_k);
+      if (late !== (swap_k && m_late)) mismatch(k, "late", late, swap_k && m_late);
+      if (active !== (m_act || swap_k)) mismatch(k, "active", active, m_act || swap_k);
+      if (safe !== safe_exp[k]) mismatch(k, "safe", safe, safe_exp[k]);
+      if (holdover !== ho_exp[k]) mismatch(k, "holdover", holdover, ho_exp[k]);
+      if (synced !== !safe_exp[k]) mismatch(k, "synced", synced, !safe_exp[k]);
+      if (cur_slot_valid !== !safe_exp[k])
+        mismatch(k, "cur_slot_valid", cur_slot_valid, !safe_exp[k]);
+      if (!safe_exp[k] && cur_slot !== 15'(pk / SLOT)) mismatch(k, "cur_slot", cur_slot, pk / SLOT);
+      if (swap_k) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (act_sched[p] !== 8'(lsched[m_new][p]))
+            mismatch(k, "act_sched", act_sched[p], lsched[m_new][p]);
+        end
+      end
+    end
+
+    // Apply the swap to the model
+    if (swap_k) begin
+      m_act = 1'b1;
+      m_cur = m_new;
+      for (int p = 0; p < PORTS; p++) m_sched[p] = lsched[m_new][p];
+      m_dec  = 1'b0;
+      m_pend = 1'b0;
+      m_swaps++;
+      if (m_late) m_lates++;
+      $display("[%0t] model: swap at cycle %0d", $time, k);
+    end
+  endtask
+
+  // Drive the inputs and check the outputs of each cycle
+  int cyc;
+  initial begin
+    int n;
+    errors = 0;
+    checked = 0;
+    step_seen = 0;
+    safe_seen = 0;
+    swap_seen = 0;
+    late_seen = 0;
+    m_pend = 0;
+    m_dec = 0;
+    m_act = 0;
+    m_swaps = 0;
+    m_lates = 0;
+    m_new = 1;
+    m_cur = 0;
+    for (int p = 0; p < PORTS; p++) m_sched[p] = '0;
+    cfg = '0;
+    ccfg = '0;
+    base_written = 1'b0;
+    ptp_valid = 1'b0;
+    ptp_sec = '0;
+    ptp_ns = '0;
+    sw_ready = 1'b0;
+    sw_cancel = 1'b0;
+    change_time = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      mcnt[0][p]   = 1;
+      mcnt[1][p]   = 1;
+      mem[0][p][0] = '0;
+      mem[1][p][0] = '0;
+    end
+    #1;
+    cfg.base_ns = 30'(base0);
+    cfg.nominal_inc = NOMINAL;
+    cfg.inc_min = 8'd1;
+    cfg.inc_max = (test == "fast") ? 8'd4 : 8'd3;
+    cfg.holdover = HOLDOVER;
+    for (int p = 0; p < PORTS; p++) begin
+      cfg.port_cfg[p].dflt = 8'($urandom());
+      cfg.port_cfg[p].safe = 8'($urandom());
+    end
+    ccfg = cfg;
+    ccfg.switch_margin = POS_W'(margin);
+    ccfg.arrival_early = 16'd500;
+    ccfg.arrival_late = 16'd700;
+
+    cyc = 0;
+    n = 0;
+    forever begin
+      @(negedge clk);
+      if (cyc == 3) rst_n = 1'b1;
+
+      // Inputs of this cycle
+      ptp_valid = vq[cyc];
+      ptp_sec = 48'(tq[cyc] / NSEC);
+      ptp_ns = 32'(tq[cyc] % NSEC);
+      sw_ready = 1'b0;
+      sw_cancel = 1'b0;
+      if (ev_ready.exists(cyc)) begin
+        int li;
+        longint cp;
+        li = ev_ready[cyc];
+        load_shadow(li);
+        for (int p = 0; p < PORTS; p++) ccfg.port_cfg[p].sched = lsched[li][p];
+        m_ctime = tq[cyc-1] + ev_ctime[cyc];
+        change_time.sec = 48'(m_ctime / NSEC);
+        change_time.ns = 30'(m_ctime % NSEC);
+        sw_ready = 1'b1;
+        m_pend = 1'b1;
+        m_dec = 1'b0;
+        m_new = li;
+        m_ready_from = cyc + READY_LAT;
+        cp = posof(m_ctime, basek[cyc]);
+        m_bc = m_ctime + ((cp == 0) ? 0 : CYC - cp);
+        $display("[%0t] commit of list %0d ready at cycle %0d", $time, li, cyc);
+      end
+      if (ev_cancel.exists(cyc)) begin
+        sw_cancel = 1'b1;
+      end
+      base_written = 1'b0;
+      if (ev_base.exists(cyc)) begin
+        cfg.base_ns  = 30'(ev_base[cyc]);
+        ccfg.base_ns = 30'(ev_base[cyc]);
+        base_written = 1'b1;
+      end
+
+      // Outputs of this cycle
+      if (cyc >= 4 && cyc < ncyc - 2) check_cycle(cyc);
+      if (sw_cancel && m_pend && !m_dec) begin
+        m_pend = 1'b0;
+        $display("[%0t] commit cancelled at cycle %0d", $time, cyc);
+      end
+      if (step === 1'b1) step_seen++;
+      if (safe_enter === 1'b1) safe_seen++;
+      if (swap === 1'b1) swap_seen++;
+      if (late === 1'b1) late_seen++;
+      if (cyc % 20000 == 0)
+        $display("[%0t] cycle %0d, %0d checked, %0d errors", $time, cyc, checked, errors);
+
+      cyc++;
+      if (cyc >= ncyc - 1) break;
+    end
+
+    // Recovery after each resynchronization
+    foreach (win_at[i]) begin
+      int rec;
+      rec = last_bad.exists(win_at[i]) ? last_bad[win_at[i]] + 1 - win_at[i] : LEAD;
+      $display(
+          "resync at input cycle %0d (%s): outputs exact %0d cycles after the input, %0.2f slots",
+          win_at[i], win_kind[i] == 1 ? "step" : win_kind[i] == 2 ? "valid" : "base", rec,
+          rec * 1.876 / 256.0);
+      if (rec > RECOVER) begin
+        errors++;
+        $display("recovery beyond %0d cycles", RECOVER);
+      end
+    end
+
+    // Totals
+    $display("edges checked by offset from the cycle start: 0 ns %0d, 1 ns %0d, 2 ns %0d, 3 ns %0d",
+             edge_at[0], edge_at[1], edge_at[2], edge_at[3]);
+    $display(
+        "checked %0d cycles, steps %0d of %0d, safe entries %0d of %0d, swaps %0d of %0d, late %0d of %0d",
+        checked, step_seen, steps_expected, safe_seen, safe_expected, swap_seen, m_swaps,
+        late_seen, m_lates);
+    if (step_seen != steps_expected) errors++;
+    if (safe_seen != safe_expected) errors++;
+    if (swap_seen != m_swaps) errors++;
+    if (late_seen != m_lates) errors++;
+    if (checked < 1000) errors++;
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d mismatches", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'sd1876 * (MAXC + 1000));
+    $display("RESULT FAIL watchdog");
+    $finish;
+  end
+
+endmodule

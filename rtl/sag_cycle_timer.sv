@@ -1,0 +1,452 @@
+// Hypercycle timer
+
+module sag_cycle_timer
+  import sag_pkg::*;
+#(
+    parameter int unsigned PORTS = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration
+    input logic [29:0] i_base_ns,
+    input logic        i_base_written,
+    input logic [31:0] i_nominal_inc,
+    input logic [ 7:0] i_inc_min,
+    input logic [ 7:0] i_inc_max,
+    input logic [31:0] i_holdover,
+
+    // PTP time, TIME_LEAD cycles ahead of the outputs
+    input logic [47:0] i_ptp_sec,
+    // Nanoseconds stay below 10^9, so bits 31:30 are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] i_ptp_ns,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        i_ptp_valid,
+
+    // Registered input time, seven cycles ahead of its output cycle
+    output ptp_t o_early_time,
+
+    // Values for the next output cycle
+    output logic             o_next_track,
+    output logic [      7:0] o_next_inc,
+    output logic [POS_W-1:0] o_next_pos,
+    output logic [  POS_W:0] o_next_pos_end,
+    output logic [POS_W-1:0] o_next_pos1,
+    output logic             o_next_bnd,
+    output logic [     16:0] o_next_dist_bnd,
+    output logic             o_next_safe,
+
+    // Resynchronization of the port executors
+    output logic             o_seek,
+    output logic [POS_W-1:0] o_seek_pos,
+    output logic [     15:0] o_trav,
+    input  logic [PORTS-1:0] i_port_ready,
+    output logic             o_resync,
+
+    // Status of the current output cycle
+    output logic [SLOT_W-1:0] o_cur_slot,
+    output logic              o_cur_slot_valid,
+    output logic              o_safe,
+    output logic              o_synced,
+    output logic              o_holdover,
+    output logic              o_step,
+    output logic              o_safe_enter
+);
+
+  localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
+  localparam logic [POS_W:0] CYCLE = 24'd8_000_000;
+  // Wait after a trigger until the chain holds a sample taken with the new time and base
+  localparam int unsigned SNAP_WAIT = 7;
+
+  // Reduction constants, 8,000,000 times 32, 8, 2 and 1
+  localparam logic [29:0] K5 = 30'd256_000_000;
+  localparam logic [29:0] K3 = 30'd64_000_000;
+  localparam logic [29:0] K1 = 30'd16_000_000;
+  localparam logic [29:0] K0 = 30'd8_000_000;
+
+  typedef enum logic [1:0] {
+    RS_IDLE,
+    RS_WAIT,
+    RS_SEEK
+  } resync_e;
+
+  // Register the input and keep the previous sample
+  logic [47:0] sec1_r;
+  logic [29:0] ns1_r;
+  logic        valid1_r;
+  logic [47:0] sec0_r;
+  logic [29:0] ns0_r;
+  logic        valid0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+      valid0_r <= 1'b0;
+    end else begin
+      valid1_r <= i_ptp_valid;
+      valid0_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sec1_r <= i_ptp_sec;
+    ns1_r  <= i_ptp_ns[29:0];
+    sec0_r <= sec1_r;
+    ns0_r  <= ns1_r;
+  end
+
+  assign o_early_time = '{sec: sec1_r, ns: ns1_r};
+
+  // Take the differences to the previous sample
+  logic signed [30:0] dns2_r;
+  logic        [24:0] dlo2_r;
+  logic        [23:0] dhi2_r;
+  logic               valid2_r;
+  logic               rise2_r;
+
+  always_ff @(posedge i_clk) begin
+    dns2_r <= $signed({1'b0, ns1_r}) - $signed({1'b0, ns0_r});
+    dlo2_r <= {1'b0, sec1_r[23:0]} - {1'b0, sec0_r[23:0]};
+    dhi2_r <= sec1_r[47:24] - sec0_r[47:24];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid2_r <= 1'b0;
+      rise2_r  <= 1'b0;
+    end else begin
+      valid2_r <= valid1_r;
+      rise2_r  <= valid1_r && !valid0_r;
+    end
+  end
+
+  // Classify the seconds change and form the rollover increment
+  logic               same3_r;
+  logic               next3_r;
+  logic signed [30:0] dns3_r;
+  logic signed [30:0] dnsw3_r;
+  logic               valid3_r;
+  logic               rise3_r;
+
+  always_ff @(posedge i_clk) begin
+    same3_r <= (dlo2_r == '0) && (dhi2_r == '0);
+    next3_r <= (dlo2_r[23:0] == 24'd1)
+        && ((!dlo2_r[24] && dhi2_r == 24'd0) || (dlo2_r[24] && dhi2_r == 24'd1));
+    dns3_r <= dns2_r;
+    dnsw3_r <= dns2_r + $signed({1'b0, NS_SEC});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid3_r <= 1'b0;
+      rise3_r  <= 1'b0;
+    end else begin
+      valid3_r <= valid2_r;
+      rise3_r  <= rise2_r;
+    end
+  end
+
+  // Check the increment range and use the nominal increment in holdover
+  logic signed [30:0] inc_full;
+  logic               in_range;
+  logic        [24:0] frac_sum;
+  logic        [ 7:0] inc4_nxt;
+  logic        [ 7:0] inc4_r;
+  logic        [23:0] frac_r;
+  logic               step4_r;
+  logic               rise4_r;
+  logic               valid4_r;
+
+  always_comb begin
+    inc_full = same3_r ? dns3_r : dnsw3_r;
+    in_range = (same3_r || next3_r) && !inc_full[30] && (inc_full[29:8] == '0)
+        && (inc_full[7:0] >= i_inc_min) && (inc_full[7:0] <= i_inc_max);
+    frac_sum = {1'b0, frac_r} + {1'b0, i_nominal_inc[23:0]};
+    if (valid3_r && in_range) begin
+      inc4_nxt = inc_full[7:0];
+    end else if (!valid3_r) begin
+      inc4_nxt = i_nominal_inc[31:24] + {7'd0, frac_sum[24]};
+    end else begin
+      inc4_nxt = i_nominal_inc[31:24];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc4_r   <= '0;
+      frac_r   <= '0;
+      step4_r  <= 1'b0;
+      rise4_r  <= 1'b0;
+      valid4_r <= 1'b0;
+    end else begin
+      inc4_r   <= inc4_nxt;
+      frac_r   <= valid3_r ? 24'd0 : frac_sum[23:0];
+      step4_r  <= valid3_r && !rise3_r && !in_range;
+      rise4_r  <= rise3_r;
+      valid4_r <= valid3_r;
+    end
+  end
+
+  // Count invalid samples for holdover
+  logic [31:0] ho_cnt_r;
+  logic        ho_past_r;
+  logic        ho_in_r;
+  logic        valid5_r;
+  logic        valid6_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ho_cnt_r  <= '0;
+      ho_past_r <= 1'b0;
+      ho_in_r   <= 1'b0;
+      valid5_r  <= 1'b0;
+      valid6_r  <= 1'b0;
+    end else begin
+      if (valid3_r) begin
+        ho_cnt_r <= '0;
+      end else if (ho_cnt_r != '1) begin
+        ho_cnt_r <= ho_cnt_r + 32'd1;
+      end
+      ho_past_r <= !valid4_r && (ho_cnt_r > i_holdover);
+      ho_in_r   <= !valid4_r && (ho_cnt_r <= i_holdover);
+      valid5_r  <= valid4_r;
+      valid6_r  <= valid5_r;
+    end
+  end
+
+  // Reduce ns minus base to the hypercycle position, two quotient bits per stage
+  logic [29:0] base_c_r;
+  logic [29:0] pa2_r;
+  logic [29:0] pa3_r;
+  logic [29:0] pa4_r;
+  logic [29:0] pa5_r;
+  logic [29:0] pa6_r;
+
+  function automatic logic [29:0] reduce4(input logic [29:0] x, input logic [29:0] k);
+    logic [30:0] d1;
+    logic [30:0] d2;
+    logic [30:0] d3;
+    d1 = {1'b0, x} - {1'b0, k};
+    d2 = {1'b0, x} - {k, 1'b0};
+    d3 = {1'b0, x} - ({k, 1'b0} + {1'b0, k});
+    if (!d3[30]) return d3[29:0];
+    if (!d2[30]) return d2[29:0];
+    if (!d1[30]) return d1[29:0];
+    return x;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    logic [30:0] diff;
+    base_c_r <= NS_SEC - i_base_ns;
+    diff = {1'b0, ns1_r} - {1'b0, i_base_ns};
+    pa2_r <= diff[30] ? (ns1_r + base_c_r) : diff[29:0];
+    pa3_r <= reduce4(pa2_r, K5);
+    pa4_r <= reduce4(pa3_r, K3);
+    pa5_r <= reduce4(pa4_r, K1);
+    pa6_r <= (pa5_r >= K0) ? (pa5_r - K0) : pa5_r;
+  end
+
+  // Sequence the resynchronization
+  resync_e       rs_r;
+  logic    [2:0] rs_cnt_r;
+  logic          trigger;
+  logic          snap;
+  logic          all_ready;
+  logic          base_pend_r;
+
+  assign all_ready = &i_port_ready;
+  assign trigger   = step4_r || rise4_r || base_pend_r;
+  assign snap      = (rs_r == RS_WAIT) && (rs_cnt_r == '0) && valid6_r && !trigger;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_pend_r <= 1'b0;
+    end else begin
+      base_pend_r <= i_base_written;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_r     <= RS_IDLE;
+      rs_cnt_r <= '0;
+    end else begin
+      if (trigger) begin
+        rs_r     <= RS_WAIT;
+        rs_cnt_r <= 3'(SNAP_WAIT - 1);
+      end else begin
+        unique case (rs_r)
+          RS_IDLE: ;
+          RS_WAIT: begin
+            if (rs_cnt_r != '0) begin
+              rs_cnt_r <= rs_cnt_r - 3'd1;
+            end else if (valid6_r) begin
+              rs_r <= RS_SEEK;
+            end
+          end
+          RS_SEEK: begin
+            if (!o_seek && all_ready) begin
+              rs_r <= RS_IDLE;
+            end
+          end
+          default: rs_r <= RS_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Track the position two output cycles ahead
+  logic [POS_W-1:0] pt_r;
+  logic             track_r;
+  logic [      7:0] inc5_r;
+  logic [  POS_W:0] ninc5_r;
+  logic [POS_W-1:0] pt_base;
+  logic [  POS_W:0] pt_sum;
+  logic [POS_W+1:0] pt_wrap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc5_r  <= '0;
+      ninc5_r <= CYCLE;
+    end else begin
+      inc5_r  <= inc4_r;
+      ninc5_r <= CYCLE - {16'd0, inc4_r};
+    end
+  end
+
+  always_comb begin
+    pt_base = snap ? pa6_r[POS_W-1:0] : pt_r;
+    pt_sum  = {1'b0, pt_base} + {16'd0, inc5_r};
+    pt_wrap = {2'b00, pt_base} - {1'b0, ninc5_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pt_r    <= '0;
+      track_r <= 1'b0;
+    end else begin
+      pt_r <= pt_wrap[POS_W+1] ? pt_sum[POS_W-1:0] : pt_wrap[POS_W-1:0];
+      if (trigger) begin
+        track_r <= 1'b0;
+      end else if (snap) begin
+        track_r <= 1'b1;
+      end
+    end
+  end
+
+  // Register the values of the next output cycle
+  logic [POS_W-1:0] pos1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_next_track    <= 1'b0;
+      o_next_inc      <= '0;
+      o_next_pos_end  <= '0;
+      o_next_bnd      <= 1'b0;
+      o_next_dist_bnd <= '0;
+      pos1_r          <= '0;
+    end else begin
+      logic [POS_W:0] to_bnd;
+      pos1_r         <= pt_base;
+      o_next_track   <= track_r && !trigger && !snap;
+      o_next_inc     <= inc5_r;
+      o_next_pos_end <= pt_sum;
+      o_next_bnd     <= (pt_base == '0) || (!pt_wrap[POS_W+1] && pt_wrap[POS_W:0] != '0);
+      to_bnd = CYCLE - {1'b0, pt_base};
+      if (pt_base == '0) begin
+        o_next_dist_bnd <= '0;
+      end else if (to_bnd[POS_W:17] != '0) begin
+        o_next_dist_bnd <= '1;
+      end else begin
+        o_next_dist_bnd <= to_bnd[16:0];
+      end
+    end
+  end
+
+  assign o_next_pos  = pos1_r;
+  assign o_next_pos1 = pt_r;
+
+  // Request the seek and count the travel since its position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_seek     <= 1'b0;
+      o_seek_pos <= '0;
+      o_trav     <= '0;
+    end else begin
+      o_seek <= snap;
+      if (snap) begin
+        o_seek_pos <= pa6_r[POS_W-1:0];
+        o_trav     <= {8'd0, inc5_r};
+      end else if (o_trav < 16'hFF00) begin
+        o_trav <= o_trav + {8'd0, inc5_r};
+      end
+    end
+  end
+
+  // Align safe, holdover and sync status to the output cycle
+  logic [1:0] safe_dly_r;
+  logic [1:0] ho_dly_r;
+  logic [1:0] live_dly_r;
+  logic       safe_r;
+  logic       resync_busy;
+
+  assign resync_busy = (rs_r != RS_IDLE) || trigger;
+  assign o_resync    = resync_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      safe_r     <= 1'b0;
+      safe_dly_r <= '0;
+      ho_dly_r   <= '0;
+      live_dly_r <= '0;
+    end else begin
+      if (ho_past_r) begin
+        safe_r <= 1'b1;
+      end else if (valid5_r && !resync_busy) begin
+        safe_r <= 1'b0;
+      end
+      safe_dly_r <= {safe_dly_r[0], safe_r || ho_past_r};
+      ho_dly_r   <= {ho_dly_r[0], ho_in_r};
+      live_dly_r <= {live_dly_r[0], valid5_r || ho_in_r};
+    end
+  end
+
+  assign o_next_safe = safe_dly_r[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_safe           <= 1'b0;
+      o_holdover       <= 1'b0;
+      o_synced         <= 1'b0;
+      o_cur_slot       <= '0;
+      o_cur_slot_valid <= 1'b0;
+      o_step           <= 1'b0;
+      o_safe_enter     <= 1'b0;
+    end else begin
+      o_safe           <= safe_dly_r[1];
+      o_safe_enter     <= safe_dly_r[1] && !o_safe;
+      o_holdover       <= ho_dly_r[1];
+      o_synced         <= !resync_busy && live_dly_r[1];
+      o_cur_slot       <= o_next_pos[POS_W-1:8];
+      o_cur_slot_valid <= !resync_busy && live_dly_r[1] && !safe_dly_r[1] && o_next_track;
+      o_step           <= step4_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Position stays inside the hypercycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pt_r < CYCLE[POS_W-1:0]);
+
+  // Reduction chain ends below one hypercycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid6_r |-> pa6_r < 30'(CYCLE));
+
+  // Seek request only while synchronizing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seek |-> rs_r == RS_SEEK);
+
+  // Resynchronization ends within its bound
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) not ((rs_r == RS_SEEK) [* 60]));
+
+`endif
+
+endmodule

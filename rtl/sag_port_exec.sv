@@ -1,0 +1,707 @@
+// Port gate executor
+
+module sag_port_exec
+  import sag_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Port configuration
+    input logic [7:0] i_dflt,
+    input logic [7:0] i_safe_gates,
+    input logic [7:0] i_sched,
+    input logic [7:0] i_new_sched,
+
+    // Cycle timer, values for the next output cycle
+    input logic [      7:0] i_next_inc,
+    input logic [  POS_W:0] i_next_pos_end,
+    input logic [POS_W-1:0] i_next_pos1,
+    input logic [     16:0] i_next_dist_bnd,
+    input logic             i_next_safe,
+
+    // Resynchronization
+    input  logic             i_seek,
+    input  logic [POS_W-1:0] i_seek_pos,
+    input  logic [     15:0] i_trav,
+    output logic             o_ready,
+
+    // Switchover
+    input logic i_fetch_new,
+    input logic i_next_decided,
+    input logic i_next_swap,
+
+    // List reads, one cycle latency
+    output logic                        o_act_en,
+    output logic       [GCL_ADDR_W-1:0] o_act_addr,
+    input  gcl_entry_t                  i_act_data,
+    output logic                        o_new_en,
+    output logic       [GCL_ADDR_W-1:0] o_new_addr,
+    input  gcl_entry_t                  i_new_data,
+    input  logic       [ GCL_CNT_W-1:0] i_shadow_count,
+    input  logic       [ GCL_CNT_W-1:0] i_active_count,
+
+    // Outputs of the current cycle
+    output logic [ 7:0] o_gate,
+    output logic        o_hold,
+    output logic [15:0] o_close_sched,
+    output logic [15:0] o_close_other
+);
+
+  localparam logic [POS_W:0] CYCLE = 24'd8_000_000;
+  localparam logic [16:0] SAT = 17'h10000;
+  localparam int unsigned D_W = POS_W + 2;
+
+  typedef enum logic [2:0] {
+    EX_IDLE,
+    EX_WAIT,
+    EX_PROBE,
+    EX_FETCH,
+    EX_INIT,
+    EX_INIT2,
+    EX_SEEK,
+    EX_RUN
+  } ex_mode_e;
+
+  // Entry lengths and open flags of the current window
+  typedef struct packed {
+    logic [POS_W:0]   l1;
+    logic [POS_W:0]   l2;
+    logic [POS_W-1:0] r1;
+    logic [POS_W:0]   bd1;
+    logic [POS_W:0]   bd2;
+    logic [3:0]       open_s;
+    logic [3:0]       open_o;
+  } pre_a_t;
+
+  // Lengths clamped to the close range, with the boundary caps
+  typedef struct packed {
+    logic [16:0] l1;
+    logic [16:0] l2;
+    logic [16:0] l12;
+    logic [16:0] cap1_s;
+    logic [16:0] cap2_s;
+    logic [16:0] cap1_o;
+    logic [16:0] cap2_o;
+    logic [3:0]  open_s;
+    logic [3:0]  open_o;
+  } pre_c_t;
+
+  // Close offsets of one gate group relative to the start of the next entry
+  typedef struct packed {
+    logic        c_nf;
+    logic [16:0] off_nf;
+    logic [16:0] off_nf_cap;
+    logic        c_f;
+    logic [16:0] off_f;
+    logic [16:0] off_f_cap;
+    logic [16:0] off_f2;
+    logic [16:0] off_f2_cap;
+  } grp_t;
+
+  function automatic logic [16:0] clamp(input logic [D_W-1:0] x);
+    return (x >= D_W'(SAT)) ? SAT : x[16:0];
+  endfunction
+
+  function automatic logic [16:0] min17(input logic [16:0] a, input logic [16:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Entries are passed whole, and each step reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pre_a_t pre_a(input gcl_entry_t e0, input gcl_entry_t e1, input gcl_entry_t e2,
+                                   input gcl_entry_t e3, input logic z1, input logic z2,
+                                   input logic z3, input logic [7:0] sched);
+    pre_a_t r;
+    r.l1 = (z2 ? CYCLE : {1'b0, e2.start_ns}) - {1'b0, e1.start_ns};
+    r.l2 = (z3 ? CYCLE : {1'b0, e3.start_ns}) - {1'b0, e2.start_ns};
+    r.r1 = e1.rise_ns - e1.start_ns;
+    r.bd1 = z1 ? '0 : (CYCLE - {1'b0, e1.start_ns});
+    r.bd2 = z2 ? '0 : (CYCLE - {1'b0, e2.start_ns});
+    r.open_s = {|(e3.gate & sched), |(e2.gate & sched), |(e1.gate & sched), |(e0.gate & sched)};
+    r.open_o = {|(e3.gate & ~sched), |(e2.gate & ~sched), |(e1.gate & ~sched), |(e0.gate & ~sched)};
+    return r;
+  endfunction
+
+  function automatic pre_c_t pre_c(input pre_a_t a, input logic [16:0] y_s, input logic [16:0] y_o);
+    pre_c_t c;
+    c.l1     = clamp(D_W'(a.l1));
+    c.l2     = clamp(D_W'(a.l2));
+    c.l12    = clamp(D_W'(a.l1) + D_W'(a.l2));
+    c.cap1_s = clamp(D_W'(a.bd1) + D_W'(y_s));
+    c.cap2_s = clamp(D_W'(a.bd2) + D_W'(y_s));
+    c.cap1_o = clamp(D_W'(a.bd1) + D_W'(y_o));
+    c.cap2_o = clamp(D_W'(a.bd2) + D_W'(y_o));
+    c.open_s = a.open_s;
+    c.open_o = a.open_o;
+    return c;
+  endfunction
+
+  function automatic grp_t pre_b(input logic [3:0] open, input pre_c_t c, input logic [16:0] cap1,
+                                 input logic [16:0] cap2);
+    grp_t g;
+    g.c_nf       = !open[0];
+    g.off_nf     = !open[1] ? 17'd0 : !open[2] ? c.l1 : !open[3] ? c.l12 : SAT;
+    g.c_f        = !open[1];
+    g.off_f      = !open[2] ? c.l1 : !open[3] ? c.l12 : SAT;
+    g.off_f2     = !open[2] ? 17'd0 : !open[3] ? c.l2 : SAT;
+    g.off_nf_cap = min17(g.off_nf, cap1);
+    g.off_f_cap  = min17(g.off_f, cap1);
+    g.off_f2_cap = min17(g.off_f2, cap2);
+    return g;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [15:0] close16(input logic [D_W-1:0] d, input logic [16:0] off);
+    logic [17:0] sum;
+    if (d[D_W-1]) return 16'd0;
+    if (d[D_W-2:16] != '0 || off == SAT) return 16'hFFFF;
+    sum = {2'b00, d[15:0]} + {1'b0, off};
+    return (sum[17:16] != '0) ? 16'hFFFF : sum[15:0];
+  endfunction
+
+  function automatic logic [GCL_ADDR_W-1:0] small_mod(input logic [1:0] i,
+                                                      input logic [GCL_CNT_W-1:0] c);
+    if (c <= GCL_CNT_W'(1)) return '0;
+    if (i == 2'd2) return (c == GCL_CNT_W'(2)) ? 8'd0 : 8'd2;
+    if (i == 2'd3) return (c == GCL_CNT_W'(2)) ? 8'd1 : (c == GCL_CNT_W'(3)) ? 8'd0 : 8'd3;
+    return 8'(i);
+  endfunction
+
+  // Mode and list window
+  ex_mode_e                   mode_r;
+  logic                       act_r;
+  logic       [GCL_CNT_W-1:0] count_r;
+  gcl_entry_t                 cur_r;
+  gcl_entry_t                 n1_r;
+  gcl_entry_t                 n2_r;
+  gcl_entry_t                 n3_r;
+  logic       [          7:0] idx1_r;
+  logic       [          7:0] idx2_r;
+  logic       [          7:0] idx3_r;
+  logic                       v1_r;
+  logic                       v2_r;
+  logic                       v3_r;
+
+  function automatic logic [7:0] next_idx(input logic [7:0] i, input logic [GCL_CNT_W-1:0] c);
+    return ({1'b0, i} == c - GCL_CNT_W'(1)) ? 8'd0 : i + 8'd1;
+  endfunction
+
+  // New list entries fetched for the switch, of the last entry only hold and rise are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  gcl_entry_t                 ne_last_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gcl_entry_t                 ne0_r;
+  gcl_entry_t                 ne1_r;
+  gcl_entry_t                 ne2_r;
+  gcl_entry_t                 ne3_r;
+  logic       [GCL_CNT_W-1:0] ncount_r;
+  logic       [          2:0] nf_cnt_r;
+  logic       [          2:0] nf_dst_r;
+  logic                       nf_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nf_cnt_r <= '0;
+      nf_rd_r  <= 1'b0;
+      nf_dst_r <= '0;
+    end else begin
+      if (i_fetch_new) begin
+        nf_cnt_r <= 3'd1;
+      end else if (nf_cnt_r != '0) begin
+        nf_cnt_r <= (nf_cnt_r == 3'd5) ? 3'd0 : nf_cnt_r + 3'd1;
+      end
+      nf_rd_r  <= o_new_en;
+      nf_dst_r <= nf_cnt_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fetch_new) begin
+      ncount_r <= i_shadow_count;
+    end
+    if (nf_rd_r) begin
+      unique case (nf_dst_r)
+        3'd1: ne_last_r <= i_new_data;
+        3'd2: ne0_r <= i_new_data;
+        3'd3: ne1_r <= i_new_data;
+        3'd4: ne2_r <= i_new_data;
+        default: ne3_r <= i_new_data;
+      endcase
+    end
+  end
+
+  always_comb begin
+    o_new_en = nf_cnt_r != '0;
+    unique case (nf_cnt_r)
+      3'd1: o_new_addr = 8'(ncount_r - GCL_CNT_W'(1));
+      3'd2: o_new_addr = '0;
+      3'd3: o_new_addr = small_mod(2'd1, ncount_r);
+      3'd4: o_new_addr = small_mod(2'd2, ncount_r);
+      default: o_new_addr = small_mod(2'd3, ncount_r);
+    endcase
+  end
+
+  // Precompute the window of the new list as it stands right after the switch
+  pre_a_t           new_a_r;
+  pre_c_t           new_c_r;
+  grp_t             new_bs_r;
+  grp_t             new_bo_r;
+  logic   [   16:0] y_s_r;
+  logic   [   16:0] y_o_r;
+  logic   [   16:0] sw_off_s_r;
+  logic   [   16:0] sw_off_o_r;
+  logic   [POS_W:0] ne1_eff_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [POS_W:0] e0_len;
+    e0_len = (ncount_r == GCL_CNT_W'(1)) ? CYCLE : {1'b0, ne1_r.start_ns};
+    ne1_eff_r <= e0_len;
+    y_s_r <= |(ne0_r.gate & i_sched) ? clamp(D_W'(e0_len)) : 17'd0;
+    y_o_r <= |(ne0_r.gate & ~i_sched) ? clamp(D_W'(e0_len)) : 17'd0;
+    new_a_r <= pre_a(
+        ne0_r,
+        ne1_r,
+        ne2_r,
+        ne3_r,
+        small_mod(
+            2'd1, ncount_r
+        ) == '0,
+        small_mod(
+            2'd2, ncount_r
+        ) == '0,
+        small_mod(
+            2'd3, ncount_r
+        ) == '0,
+        i_new_sched
+    );
+    new_c_r <= pre_c(new_a_r, 17'd0, 17'd0);
+    new_bs_r <= pre_b(new_c_r.open_s, new_c_r, SAT, SAT);
+    new_bo_r <= pre_b(new_c_r.open_o, new_c_r, SAT, SAT);
+    sw_off_s_r <= clamp(D_W'(ne1_eff_r) + D_W'(new_bs_r.off_nf));
+    sw_off_o_r <= clamp(D_W'(ne1_eff_r) + D_W'(new_bo_r.off_nf));
+  end
+
+  // Live window precompute
+  pre_a_t                  pa_r;
+  pre_c_t                  pc_r;
+  grp_t                    bs_r;
+  grp_t                    bo_r;
+  logic                    a_val_r;
+  logic                    c_val_r;
+  logic                    b_val_r;
+
+  // Countdowns and state
+  logic signed [  D_W-1:0] ds1_r;
+  logic signed [  D_W-1:0] dr1_r;
+  logic                    rise_pend_r;
+  logic        [      7:0] st_gate_r;
+  logic                    st_hold_r;
+
+  // Lookup
+  logic        [POS_W-1:0] q_r;
+  logic        [      7:0] j_r;
+  logic        [      2:0] bit_r;
+  logic                    phase_r;
+  logic        [      2:0] fcnt_r;
+  logic        [      7:0] fidx_r;
+  logic                    frd_r;
+  logic        [      2:0] fdst_r;
+  logic                    run_rd_r;
+  logic                    run_req_r;
+  logic signed [  D_W-1:0] ds0_r;
+  logic signed [  D_W-1:0] dr0_r;
+
+  logic        [      7:0] cand;
+  assign cand = j_r | (8'd1 << bit_r);
+
+  // Count down to the next event of the next output cycle
+  logic signed [D_W-1:0] a_s;
+  logic signed [D_W-1:0] a_r;
+  logic signed [D_W-1:0] a_s_l1;
+  logic signed [D_W-1:0] a_s_r1;
+  logic                  fire_s;
+  logic                  fire_r;
+  logic                  stepping;
+  logic                  chg;
+  logic signed [D_W-1:0] ds1_nxt;
+  logic signed [D_W-1:0] dr1_nxt;
+  logic                  rise_pend_nxt;
+  logic        [    7:0] st_gate_nxt;
+  logic                  st_hold_nxt;
+  logic                  swap_now;
+  logic                  new_hold;
+
+  assign stepping = (mode_r == EX_RUN) || (mode_r == EX_SEEK);
+  assign swap_now = i_next_swap && ((mode_r == EX_RUN) || (mode_r == EX_IDLE));
+
+  always_comb begin
+    a_s           = ds1_r - D_W'(i_next_inc);
+    a_r           = dr1_r - D_W'(i_next_inc);
+    a_s_l1        = ds1_r + D_W'(pa_r.l1) - D_W'(i_next_inc);
+    a_s_r1        = ds1_r + D_W'(pa_r.r1) - D_W'(i_next_inc);
+    fire_s        = stepping && a_s[D_W-1] && a_val_r;
+    fire_r        = stepping && rise_pend_r && a_r[D_W-1] && !fire_s;
+
+    ds1_nxt       = a_s;
+    dr1_nxt       = a_r;
+    rise_pend_nxt = rise_pend_r;
+    st_gate_nxt   = st_gate_r;
+    st_hold_nxt   = st_hold_r;
+    if (fire_s) begin
+      ds1_nxt       = a_s_l1;
+      dr1_nxt       = a_s_r1;
+      rise_pend_nxt = n1_r.rise;
+      st_gate_nxt   = n1_r.gate;
+      st_hold_nxt   = n1_r.hold;
+    end else if (fire_r) begin
+      rise_pend_nxt = 1'b0;
+      st_hold_nxt   = 1'b1;
+    end
+
+    new_hold = (ne_last_r.hold && ({1'b0, ne_last_r.start_ns} < i_next_pos_end))
+        || (ne_last_r.rise && ({1'b0, ne_last_r.rise_ns} < i_next_pos_end));
+  end
+
+  // Entry registers change at the end of this cycle
+  assign chg = fire_s || swap_now || frd_r || run_rd_r || (mode_r == EX_INIT);
+
+  // Sequence the modes, the lookup and the entry fetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r    <= EX_IDLE;
+      act_r     <= 1'b0;
+      count_r   <= '0;
+      v1_r      <= 1'b0;
+      v2_r      <= 1'b0;
+      v3_r      <= 1'b0;
+      phase_r   <= 1'b0;
+      bit_r     <= '0;
+      fcnt_r    <= '0;
+      frd_r     <= 1'b0;
+      run_rd_r  <= 1'b0;
+      run_req_r <= 1'b0;
+    end else begin
+      frd_r    <= 1'b0;
+      run_rd_r <= 1'b0;
+      if (i_next_swap) begin
+        act_r   <= 1'b1;
+        count_r <= ncount_r;
+      end
+
+      // Load fetched entries into the window
+      if (frd_r) begin
+        unique case (fdst_r)
+          3'd0: cur_r <= i_act_data;
+          3'd1: begin
+            n1_r <= i_act_data;
+            v1_r <= 1'b1;
+          end
+          3'd2: begin
+            n2_r <= i_act_data;
+            v2_r <= 1'b1;
+          end
+          default: begin
+            n3_r <= i_act_data;
+            v3_r <= 1'b1;
+          end
+        endcase
+      end
+      if (run_rd_r) begin
+        n3_r <= i_act_data;
+        v3_r <= 1'b1;
+      end
+      run_req_r <= 1'b0;
+
+      if (i_seek && (act_r || i_next_swap)) begin
+        mode_r    <= EX_WAIT;
+        bit_r     <= 3'd2;
+        run_req_r <= 1'b0;
+      end else begin
+        unique case (mode_r)
+          EX_IDLE: begin
+            if (swap_now) begin
+              mode_r <= EX_RUN;
+            end
+          end
+          EX_WAIT: begin
+            if (bit_r == '0) begin
+              mode_r  <= EX_PROBE;
+              bit_r   <= 3'd7;
+              phase_r <= 1'b0;
+              j_r     <= '0;
+              q_r     <= i_seek_pos;
+            end else begin
+              bit_r <= bit_r - 3'd1;
+            end
+          end
+          EX_PROBE: begin
+            phase_r <= !phase_r;
+            if (phase_r) begin
+              if ({1'b0, cand} < count_r && i_act_data.start_ns <= q_r) begin
+                j_r <= cand;
+              end
+              if (bit_r == '0) begin
+                mode_r <= EX_FETCH;
+                fcnt_r <= '0;
+                v1_r   <= 1'b0;
+                v2_r   <= 1'b0;
+                v3_r   <= 1'b0;
+              end else begin
+                bit_r <= bit_r - 3'd1;
+              end
+            end
+          end
+          EX_FETCH: begin
+            if (fcnt_r == '0) begin
+              fidx_r <= next_idx(j_r, count_r);
+              idx1_r <= next_idx(j_r, count_r);
+            end else begin
+              fidx_r <= next_idx(fidx_r, count_r);
+            end
+            if (fcnt_r == 3'd2) idx2_r <= fidx_r;
+            if (fcnt_r == 3'd3) idx3_r <= fidx_r;
+            frd_r  <= fcnt_r <= 3'd3;
+            fdst_r <= fcnt_r;
+            fcnt_r <= fcnt_r + 3'd1;
+            if (fcnt_r == 3'd4) begin
+              mode_r <= EX_INIT;
+            end
+          end
+          EX_INIT:  mode_r <= EX_INIT2;
+          EX_INIT2: mode_r <= EX_SEEK;
+          EX_SEEK: begin
+            if (!ds1_nxt[D_W-1] && !(rise_pend_nxt && dr1_nxt[D_W-1]) && b_val_r && !fire_s) begin
+              mode_r <= EX_RUN;
+            end
+          end
+          default:  ;
+        endcase
+
+        // Shift the window at an entry start and fetch the entry after it
+        if (fire_s) begin
+          cur_r     <= n1_r;
+          n1_r      <= n2_r;
+          n2_r      <= n3_r;
+          v1_r      <= v2_r;
+          v2_r      <= v3_r;
+          v3_r      <= 1'b0;
+          idx1_r    <= idx2_r;
+          idx2_r    <= idx3_r;
+          idx3_r    <= next_idx(idx3_r, count_r);
+          run_req_r <= 1'b1;
+        end
+        if (run_req_r) begin
+          run_rd_r <= 1'b1;
+        end
+
+        // Switch to entry 0 of the new list
+        if (swap_now) begin
+          mode_r    <= EX_RUN;
+          cur_r     <= ne0_r;
+          n1_r      <= ne1_r;
+          n2_r      <= ne2_r;
+          n3_r      <= ne3_r;
+          v1_r      <= 1'b1;
+          v2_r      <= 1'b1;
+          v3_r      <= 1'b1;
+          idx1_r    <= small_mod(2'd1, ncount_r);
+          idx2_r    <= small_mod(2'd2, ncount_r);
+          idx3_r    <= small_mod(2'd3, ncount_r);
+          run_req_r <= 1'b0;
+          run_rd_r  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Read the active list for probes and fetches
+  always_comb begin
+    o_act_en   = 1'b0;
+    o_act_addr = '0;
+    if (mode_r == EX_PROBE && !phase_r) begin
+      o_act_en   = 1'b1;
+      o_act_addr = ({1'b0, cand} < count_r) ? cand : 8'd0;
+    end else if (mode_r == EX_FETCH && fcnt_r <= 3'd3) begin
+      o_act_en   = 1'b1;
+      o_act_addr = (fcnt_r == '0) ? j_r : fidx_r;
+    end else if (run_req_r) begin
+      o_act_en   = 1'b1;
+      o_act_addr = idx3_r;
+    end
+  end
+
+  // Precompute lengths, caps and close offsets in three stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_val_r <= 1'b0;
+      c_val_r <= 1'b0;
+      b_val_r <= 1'b0;
+    end else begin
+      a_val_r <= v1_r && v2_r && v3_r && !chg && (mode_r != EX_FETCH);
+      c_val_r <= a_val_r && !chg;
+      if (swap_now) begin
+        a_val_r <= 1'b1;
+        c_val_r <= 1'b1;
+        b_val_r <= 1'b1;
+      end else if (fire_s || (c_val_r && !chg)) begin
+        b_val_r <= 1'b1;
+      end else if (mode_r == EX_FETCH || mode_r == EX_PROBE) begin
+        b_val_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (swap_now) begin
+      pa_r <= new_a_r;
+      pc_r <= new_c_r;
+      bs_r <= new_bs_r;
+      bo_r <= new_bo_r;
+    end else begin
+      pa_r <= pre_a(cur_r, n1_r, n2_r, n3_r, idx1_r == '0, idx2_r == '0, idx3_r == '0, i_sched);
+      pc_r <= pre_c(pa_r, y_s_r, y_o_r);
+      if (fire_s) begin
+        bs_r.c_nf       <= bs_r.c_f;
+        bs_r.off_nf     <= bs_r.off_f2;
+        bs_r.off_nf_cap <= bs_r.off_f2_cap;
+        bo_r.c_nf       <= bo_r.c_f;
+        bo_r.off_nf     <= bo_r.off_f2;
+        bo_r.off_nf_cap <= bo_r.off_f2_cap;
+      end else if (c_val_r && !chg) begin
+        bs_r <= pre_b(pc_r.open_s, pc_r, pc_r.cap1_s, pc_r.cap2_s);
+        bo_r <= pre_b(pc_r.open_o, pc_r, pc_r.cap1_o, pc_r.cap2_o);
+      end
+    end
+  end
+
+  // Update the countdowns, the state and the lookup result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rise_pend_r <= 1'b0;
+      st_gate_r   <= '0;
+      st_hold_r   <= 1'b0;
+      ds1_r       <= '0;
+      dr1_r       <= '0;
+    end else if (swap_now) begin
+      st_gate_r   <= ne0_r.gate;
+      st_hold_r   <= ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns < i_next_pos1);
+      rise_pend_r <= ne0_r.rise && ne0_r.rise_ns >= i_next_pos1;
+      ds1_r       <= D_W'(ne1_eff_r) - D_W'(i_next_pos1);
+      dr1_r       <= D_W'(ne0_r.rise_ns) - D_W'(i_next_pos1);
+    end else if (mode_r == EX_INIT) begin
+      st_gate_r   <= cur_r.gate;
+      st_hold_r   <= cur_r.hold || (cur_r.rise && cur_r.rise_ns <= q_r);
+      rise_pend_r <= cur_r.rise && cur_r.rise_ns > q_r;
+      ds0_r       <= D_W'(idx1_r == '0 ? CYCLE : {1'b0, n1_r.start_ns}) - D_W'(q_r);
+      dr0_r       <= D_W'(cur_r.rise_ns) - D_W'(q_r);
+    end else if (mode_r == EX_INIT2) begin
+      ds1_r <= ds0_r - D_W'(i_trav);
+      dr1_r <= dr0_r - D_W'(i_trav);
+    end else if (stepping) begin
+      ds1_r       <= ds1_nxt;
+      dr1_r       <= dr1_nxt;
+      rise_pend_r <= rise_pend_nxt;
+      st_gate_r   <= st_gate_nxt;
+      st_hold_r   <= st_hold_nxt;
+    end
+  end
+
+  // Form the close times of the next cycle
+  logic [15:0] cs_run;
+  logic [15:0] co_run;
+  logic [15:0] cs_sw;
+  logic [15:0] co_sw;
+  logic [15:0] cs_pre;
+  logic [15:0] co_pre;
+
+  always_comb begin
+    logic [15:0] cs_f;
+    logic [15:0] cs_nf;
+    logic [15:0] co_f;
+    logic [15:0] co_nf;
+    logic [15:0] cs_fc;
+    logic [15:0] cs_nfc;
+    logic [15:0] co_fc;
+    logic [15:0] co_nfc;
+    cs_f   = bs_r.c_f ? 16'd0 : close16(ds1_r, bs_r.off_f);
+    cs_fc  = bs_r.c_f ? 16'd0 : close16(ds1_r, bs_r.off_f_cap);
+    cs_nf  = bs_r.c_nf ? 16'd0 : close16(ds1_r, bs_r.off_nf);
+    cs_nfc = bs_r.c_nf ? 16'd0 : close16(ds1_r, bs_r.off_nf_cap);
+    co_f   = bo_r.c_f ? 16'd0 : close16(ds1_r, bo_r.off_f);
+    co_fc  = bo_r.c_f ? 16'd0 : close16(ds1_r, bo_r.off_f_cap);
+    co_nf  = bo_r.c_nf ? 16'd0 : close16(ds1_r, bo_r.off_nf);
+    co_nfc = bo_r.c_nf ? 16'd0 : close16(ds1_r, bo_r.off_nf_cap);
+    if (fire_s) begin
+      cs_run = i_next_decided ? cs_fc : cs_f;
+      co_run = i_next_decided ? co_fc : co_f;
+    end else begin
+      cs_run = i_next_decided ? cs_nfc : cs_nf;
+      co_run = i_next_decided ? co_nfc : co_nf;
+    end
+    cs_sw  = new_bs_r.c_nf ? 16'd0 : close16(D_W'(i_next_dist_bnd), sw_off_s_r);
+    co_sw  = new_bo_r.c_nf ? 16'd0 : close16(D_W'(i_next_dist_bnd), sw_off_o_r);
+    cs_pre = close16(D_W'(i_next_dist_bnd), y_s_r);
+    co_pre = close16(D_W'(i_next_dist_bnd), y_o_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_gate        <= '0;
+      o_hold        <= 1'b0;
+      o_close_sched <= 16'hFFFF;
+      o_close_other <= 16'hFFFF;
+    end else if (i_next_safe) begin
+      o_gate        <= i_safe_gates;
+      o_hold        <= 1'b0;
+      o_close_sched <= 16'hFFFF;
+      o_close_other <= 16'hFFFF;
+    end else if (swap_now) begin
+      o_gate        <= ne0_r.gate;
+      o_hold        <= ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns < i_next_pos1);
+      o_close_sched <= cs_sw;
+      o_close_other <= co_sw;
+    end else if (!act_r) begin
+      o_gate        <= i_dflt;
+      o_hold        <= i_next_decided && new_hold;
+      o_close_sched <= i_next_decided ? cs_pre : 16'hFFFF;
+      o_close_other <= i_next_decided ? co_pre : 16'hFFFF;
+    end else if (mode_r != EX_RUN) begin
+      // Hold the gates while seeking and report closed groups, so no frame starts on a stale
+      // countdown
+      o_close_sched <= '0;
+      o_close_other <= '0;
+    end else begin
+      o_gate        <= st_gate_nxt;
+      o_hold        <= st_hold_nxt || (i_next_decided && new_hold);
+      o_close_sched <= cs_run;
+      o_close_other <= co_run;
+    end
+  end
+
+  assign o_ready = (mode_r == EX_RUN) || (mode_r == EX_IDLE);
+
+`ifndef SYNTHESIS
+  // Countdown never passes an event while running
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(a_s[D_W-1] && !a_val_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mode_r == EX_RUN) |-> !ds1_r[D_W-1]);
+
+  // Lookup and seek finish within their bound
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      not ((mode_r != EX_RUN && mode_r != EX_IDLE) [*56]));
+
+  // One event per cycle while running
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mode_r == EX_RUN && fire_s) |-> !ds1_nxt[D_W-1]);
+
+  // Active count follows the switch
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (act_r && $past(
+      act_r, 2
+  ) && !$past(
+      i_next_swap
+  ) && !$past(
+      i_next_swap, 2
+  )) |-> count_r == i_active_count);
+`endif
+
+endmodule

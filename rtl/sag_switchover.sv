@@ -1,0 +1,272 @@
+// Bank switchover at a hypercycle boundary
+
+module sag_switchover
+  import sag_pkg::*;
+#(
+    parameter int unsigned PORTS = 8,
+    parameter int unsigned ARM_CYCLES = 22
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Pending commit and its latched configuration
+    input logic                  i_sw_ready,
+    input logic                  i_sw_cancel,
+    input ptp_t                  i_change_time,
+    input logic [POS_W-1:0]      i_margin,
+    input logic [     15:0]      i_early,
+    input logic [     15:0]      i_late,
+    input logic [PORTS-1:0][7:0] i_sched,
+    input logic [     29:0]      i_base_ns,
+
+    // Time from the cycle timer
+    input ptp_t             i_early_time,
+    input logic             i_next_track,
+    input logic [POS_W-1:0] i_next_pos,
+    input logic             i_next_bnd,
+    input logic             i_resync,
+    input logic             i_seek,
+    input logic [POS_W-1:0] i_seek_pos,
+
+    // Port executor control
+    output logic o_fetch_new,
+    output logic o_next_decided,
+    output logic o_next_swap,
+
+    // Status of the current output cycle
+    output logic                  o_decided,
+    output logic                  o_swap,
+    output logic                  o_late,
+    output logic                  o_active,
+    output logic [     15:0]      o_act_early,
+    output logic [     15:0]      o_act_late,
+    output logic [PORTS-1:0][7:0] o_act_sched,
+    output logic [PORTS-1:0][7:0] o_new_sched
+);
+
+  localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
+  localparam logic [29:0] CYCLE30 = 30'd8_000_000;
+  localparam logic [POS_W-1:0] HALF_CYCLE = 23'd4_000_000;
+  localparam logic [POS_W-1:0] SEEK_GUARD = 23'd7_997_952;
+  localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
+
+  // Latch the request
+  logic                  pend_r;
+  logic                  armed_r;
+  logic                  dec_r;
+  logic                  late_r;
+  logic [CNT_W-1:0]      arm_cnt_r;
+  logic [     47:0]      csec_r;
+  logic [     29:0]      cns_r;
+  logic [POS_W-1:0]      thr_r;
+  logic [     15:0]      early_r;
+  logic [     15:0]      late_cfg_r;
+  logic [PORTS-1:0][7:0] sched_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sw_ready) begin
+      csec_r     <= i_change_time.sec;
+      cns_r      <= i_change_time.ns;
+      thr_r      <= 23'(CYCLE30) - i_margin;
+      early_r    <= i_early;
+      late_cfg_r <= i_late;
+      sched_r    <= i_sched;
+    end
+  end
+
+  // Find the boundary A = C - m before the change time, m in (0, 8e6], one step per cycle
+  logic [29:0] red_r;
+  logic [ 2:0] bit_r;
+  logic [30:0] nsd_r;
+  logic [30:0] nss_r;
+  logic [29:0] ans_r;
+  logic        aborrow_r;
+  logic [23:0] asec_lo_r;
+  logic        alo_borrow_r;
+  logic [23:0] asec_hi_r;
+  logic [29:0] bns_r;
+  logic        bcarry_r;
+  logic [23:0] bsec_lo_r;
+  logic        blo_carry_r;
+  logic [23:0] bsec_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [30:0] diff;
+    logic [29:0] kshift;
+    logic [30:0] nss;
+    logic [24:0] lo;
+    if (i_sw_ready) begin
+      diff = {1'b0, i_change_time.ns} - {1'b0, i_base_ns};
+      red_r <= diff[30] ? (diff[29:0] + NS_SEC) : diff[29:0];
+      bit_r <= 3'd6;
+    end else if (arm_cnt_r >= CNT_W'(1) && arm_cnt_r <= CNT_W'(7)) begin
+      kshift = CYCLE30 << bit_r;
+      diff   = {1'b0, red_r} - {1'b0, kshift};
+      if (!diff[30]) begin
+        red_r <= diff[29:0];
+      end
+      bit_r <= bit_r - 3'd1;
+    end
+
+    // Subtract m from the change time
+    if (arm_cnt_r == CNT_W'(8)) begin
+      nsd_r <= {1'b0, cns_r} - {1'b0, (red_r == '0) ? CYCLE30 : red_r};
+    end
+    if (arm_cnt_r == CNT_W'(9)) begin
+      ans_r     <= nsd_r[30] ? (nsd_r[29:0] + NS_SEC) : nsd_r[29:0];
+      aborrow_r <= nsd_r[30];
+    end
+    if (arm_cnt_r == CNT_W'(10)) begin
+      lo = {1'b0, csec_r[23:0]} - {24'd0, aborrow_r};
+      asec_lo_r    <= lo[23:0];
+      alo_borrow_r <= lo[24];
+      nss_r        <= {1'b0, ans_r} + {1'b0, CYCLE30};
+    end
+    if (arm_cnt_r == CNT_W'(11)) begin
+      asec_hi_r <= csec_r[47:24] - {23'd0, alo_borrow_r};
+      nss = nss_r - {1'b0, NS_SEC};
+      bns_r    <= nss[30] ? nss_r[29:0] : nss[29:0];
+      bcarry_r <= !nss[30];
+    end
+    if (arm_cnt_r == CNT_W'(12)) begin
+      lo = {1'b0, asec_lo_r} + {24'd0, bcarry_r};
+      bsec_lo_r   <= lo[23:0];
+      blo_carry_r <= lo[24];
+    end
+    if (arm_cnt_r == CNT_W'(13)) begin
+      bsec_hi_r <= asec_hi_r + {23'd0, blo_carry_r};
+    end
+  end
+
+  // Compare the output time with A and with the first boundary at or after C
+  logic [4:0] cmp_a_r;
+  logic [4:0] cmp_b_r;
+  logic [4:0] ge_a_r;
+  logic [4:0] ge_b_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_a_r <= '0;
+      cmp_b_r <= '0;
+      ge_a_r  <= '0;
+      ge_b_r  <= '0;
+    end else begin
+      cmp_a_r <= {
+        i_early_time.sec[47:24] > asec_hi_r,
+        i_early_time.sec[47:24] == asec_hi_r,
+        i_early_time.sec[23:0] > asec_lo_r,
+        i_early_time.sec[23:0] == asec_lo_r,
+        i_early_time.ns >= ans_r
+      };
+      cmp_b_r <= {
+        i_early_time.sec[47:24] > bsec_hi_r,
+        i_early_time.sec[47:24] == bsec_hi_r,
+        i_early_time.sec[23:0] > bsec_lo_r,
+        i_early_time.sec[23:0] == bsec_lo_r,
+        i_early_time.ns >= bns_r
+      };
+      ge_a_r <= {
+        ge_a_r[3:0], cmp_a_r[4] || (cmp_a_r[3] && (cmp_a_r[2] || (cmp_a_r[1] && cmp_a_r[0])))
+      };
+      ge_b_r <= {
+        ge_b_r[3:0], cmp_b_r[4] || (cmp_b_r[3] && (cmp_b_r[2] || (cmp_b_r[1] && cmp_b_r[0])))
+      };
+    end
+  end
+
+  // Decide and swap for the next output cycle
+  logic in_window;
+  logic win_prev_r;
+  logic decide;
+  logic force_swap;
+  logic swap;
+  logic cancel;
+
+  // Decide only in the first window cycle, so a commit accepted after the decision point
+  // waits for the next hypercycle. A boundary that passed during a resynchronization of a
+  // decided switch swaps at the seek, before the lookup reads the lists.
+  assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
+  assign cancel = i_sw_cancel && pend_r && !dec_r;
+  assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
+      && ge_a_r[4];
+  assign force_swap = dec_r && i_seek && ((i_seek_pos < HALF_CYCLE) || (i_seek_pos >= SEEK_GUARD));
+  assign swap = dec_r && ((i_next_bnd && i_next_track && !i_resync) || force_swap);
+
+  // Arm the request ARM_CYCLES after it, once the change time is reduced and every executor
+  // holds the new entries
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r     <= 1'b0;
+      armed_r    <= 1'b0;
+      dec_r      <= 1'b0;
+      late_r     <= 1'b0;
+      arm_cnt_r  <= '0;
+      win_prev_r <= 1'b0;
+    end else begin
+      win_prev_r <= in_window;
+      if (i_sw_ready) begin
+        pend_r    <= 1'b1;
+        arm_cnt_r <= CNT_W'(1);
+      end else if (cancel || swap) begin
+        pend_r    <= 1'b0;
+        armed_r   <= 1'b0;
+        arm_cnt_r <= '0;
+      end else if (pend_r && !armed_r) begin
+        if (arm_cnt_r == CNT_W'(ARM_CYCLES)) begin
+          armed_r <= 1'b1;
+        end else begin
+          arm_cnt_r <= arm_cnt_r + CNT_W'(1);
+        end
+      end
+      if (swap) begin
+        dec_r <= 1'b0;
+      end else if (decide) begin
+        dec_r  <= 1'b1;
+        late_r <= ge_b_r[4];
+      end
+    end
+  end
+
+  assign o_new_sched    = sched_r;
+  assign o_fetch_new    = pend_r && (arm_cnt_r == CNT_W'(1));
+  assign o_next_decided = decide || (dec_r && !swap);
+  assign o_next_swap    = swap;
+
+  // Register the output cycle status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_decided   <= 1'b0;
+      o_swap      <= 1'b0;
+      o_late      <= 1'b0;
+      o_active    <= 1'b0;
+      o_act_early <= '0;
+      o_act_late  <= '0;
+      o_act_sched <= '0;
+    end else begin
+      o_decided <= o_next_decided;
+      o_swap    <= swap;
+      o_late    <= swap && late_r;
+      if (swap) begin
+        o_active    <= 1'b1;
+        o_act_early <= early_r;
+        o_act_late  <= late_cfg_r;
+        o_act_sched <= sched_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // No new request while one is pending
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_ready |-> !pend_r);
+
+  // Swap only when decided
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> dec_r);
+
+  // One swap per decision
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap |=> !o_swap);
+
+  // Decision only when armed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> pend_r && armed_r);
+`endif
+
+endmodule
