@@ -700,7 +700,8 @@ A window starting at slot s is legal when ``s * 256 >= e`` and ``(s + L) *
 window covers slots ``(s + k) mod 31,250`` for k = 0 to L - 1 and may wrap
 from slot 31,249 to slot 0. The earliest legal start is ``ceil(e / 256)`` and
 the latest is ``floor(d / 256) - L``. ``START_GUARD`` is at most 2,047 ns, so
-L is at most 57 and a window touches at most two occupancy words.
+L is at most 57 and a window touches at most two occupancy words, or three
+when it covers all of word 488.
 
 First fit places instance n on each egress port at the smallest legal s
 (taken before reduction) whose L slots are all free on that port. Each port
@@ -734,7 +735,7 @@ and ends where entry j + 1 starts. The last entry ends at 8,000,000.
    * - [25]
      - rise, hold rises inside the entry
    * - [54:32]
-     - rise offset in ns from the hypercycle start
+     - rise offset in ns from the hypercycle start, zero when rise is clear
    * - [63:56]
      - gate states
    * - others
@@ -841,7 +842,9 @@ The switch happens at the first boundary B with B at or after C whose
 *decision point*, ``SWITCH_MARGIN`` ns before B, is at or after the cycle in
 which the commit was accepted. The decision is taken in the first cycle whose
 position is at least ``8,000,000 - SWITCH_MARGIN`` and ``STATUS.decided``
-then rises. If B is later than the first boundary at or after C, the switch
+then rises. The block needs 24 cycles after the acceptance to reduce the
+change time and fetch the new lists' first and last entries, so a commit
+accepted less than 24 cycles before that cycle waits for the next boundary. If B is later than the first boundary at or after C, the switch
 is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the output
 cycle that holds B, every port's list, the placement records and the filter
 table become active together, ``STATUS.pending`` and ``STATUS.decided``
@@ -872,8 +875,9 @@ resynchronization starts when the increment lies outside ``INC_RANGE``, when
 the seconds field changes other than with that rollover, when ``BASE_NS``
 is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
 Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
-and looks up the active entry on every port. The gates hold their state
-until it ends, at most 64 cycles after the step appears at the input, so
+and looks up the active entry on every port. The gates and hold hold their
+state until it ends, and both times until close read zero meanwhile, so no
+express frame starts. It ends at most 64 cycles after the step appears at the input, so
 every edge is back in its exact cycle within two slots. ``STATUS.synced``
 is set while no resynchronization is in progress and time is valid or in
 holdover.

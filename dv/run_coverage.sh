@@ -27,7 +27,8 @@ run_bench() {
 
 for d in dv/unit/*/; do
   unit=$(basename "$d")
-  tb=$(ls "$d"tb_*.sv 2>/dev/null | head -n 1)
+  tb="${d}tb_${unit}.sv"
+  [ -f "$tb" ] || tb=$(ls "$d"tb_*.sv 2>/dev/null | head -n 1)
   [ -n "$tb" ] || continue
   mkdir -p "$BUILD/$unit"
   run_bench "$unit" "${d}files.f" "$(basename "$tb" .sv)" "${d}tests.txt" || status=1

@@ -24,7 +24,8 @@ add_list() {
 }
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
-  tb=$(ls "$dir"tb_*.sv 2>/dev/null | head -n 1)
+  tb="${dir}tb_${unit}.sv"
+  [ -f "$tb" ] || tb=$(ls "$dir"tb_*.sv 2>/dev/null | head -n 1)
   [ -n "$tb" ] || continue
   add_list "$unit" "${dir}files.f" "$(basename "$tb" .sv)" "${dir}tests.txt"
 done
