@@ -11,7 +11,7 @@ REDUCED := -GPORTS=2 -GSTREAMS=16
 
 include tools/tools.mk
 
-.PHONY: all lint test elab coverage synth clean
+.PHONY: all lint test elab coverage formal mutants synth clean
 
 all: lint test elab
 
@@ -37,6 +37,14 @@ elab:
 # Line and branch coverage in Verilator
 coverage:
 	BUILD=$(BUILD)/coverage JOBS=$(JOBS) bash dv/run_coverage.sh
+
+# Prove the reduced-size properties
+formal:
+	bash formal/run.sh
+
+# Apply every mutant to a copy and run its test
+mutants:
+	SIM_RUN=$(SIM_RUN) bash dv/mutants/run.sh
 
 # Synthesize the full-size design at the slow corner
 synth:

@@ -166,6 +166,7 @@ module sag_top
   logic                               flt_ft_en;
   logic [IDX_W-1:0]                   flt_ft_addr;
   ft_entry_t                          flt_ft_data;
+  ft_entry_t                          flt_ft_active;
 
   // Time, traffic and read-back
   logic [15:0]                        act_early;
@@ -201,6 +202,10 @@ module sag_top
   assign desc_idx = ({IDX_W{val_desc_en}} & val_desc_idx)
                   | ({IDX_W{alc_desc_en}} & alc_desc_idx)
                   | ({IDX_W{cmp_desc_en}} & cmp_desc_idx);
+
+  // Hide the active filter table until the first switch, because its RAM
+  // holds no defined contents after reset
+  assign flt_ft_active = active ? flt_ft_data : '0;
 
   // Route read-back to the banks or the filter counters
   assign rb_flt_req  = rb_req && (rb_target == RB_COUNTERS);
@@ -573,7 +578,7 @@ module sag_top
     .o_rsp            (o_flt_rsp),
     .o_ft_en          (flt_ft_en),
     .o_ft_addr        (flt_ft_addr),
-    .i_ft_data        (flt_ft_data),
+    .i_ft_data        (flt_ft_active),
     .o_rec_en         (flt_rec_en),
     .o_rec_addr       (flt_rec_addr),
     .i_rec_data       (flt_rec_rdata),
