@@ -645,8 +645,9 @@ def main():
 
     # The committed table is never rewritten, only compared with a fresh draw
     if os.path.exists(TABLE):
-        old = [row[:9] for row in read_table()[:FIRST_DRAW]]
-        new = [row[:9] for row in table]
+        # Compare up to the new text, since a row's test can be changed to one that catches it
+        old = [row[:8] for row in read_table()[:FIRST_DRAW]]
+        new = [row[:8] for row in table]
         if old == new:
             log("table matches a fresh draw")
             return 0

@@ -2,6 +2,7 @@
 # Run the mutant table
 #
 # Usage: run.sh [UNIT|ID ...]   (no argument runs every row)
+# JOBS rows run at once (default 4), each in its own copy under BUILD.
 set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 TABLE=$ROOT/dv/mutants/mutants.tsv
@@ -9,6 +10,7 @@ BUILD=${BUILD:-$ROOT/build/mutants}
 SIM_RUN=${SIM_RUN:?SIM_RUN names the one-test command}
 SEED=${SEED:-1}
 TIMEOUT=${TIMEOUT:-900}
+JOBS=${JOBS:-4}
 
 # The one-test command is given relative to the repository, the copy has no tools
 case "$SIM_RUN" in
@@ -37,23 +39,35 @@ bench_dir() {
   return 1
 }
 
-SELECT=("$@")
-killed=0
-survived=0
-waived=0
-nobuild=0
-gone=0
-mkdir -p "$BUILD"
-echo "mutants: table $TABLE"
+# Verdict of one finished run from its exit code and log.
+# Only a RESULT FAIL line (the cycle watchdog prints one) or a run-time error
+# or assertion message is a kill. A compile error with no test run is NOBUILD,
+# and the wall-clock limit is TIMEOUT. Neither is a kill.
+verdict_of() {
+  local rc=$1 log=$2
+  if [ "$rc" -eq 124 ]; then
+    echo "TIMEOUT (${TIMEOUT} s wall clock)"
+  elif grep -q '^RESULT FAIL' "$log"; then
+    echo "KILLED ($(grep -m 1 '^RESULT FAIL' "$log" | cut -c 13-))"
+  elif grep -qE '^(ERROR|FATAL):' "$log"; then
+    echo "KILLED ($(grep -m 1 -E '^(ERROR|FATAL):' "$log" | cut -c 1-100))"
+  elif grep -qE '^[^ ]+:[0-9]+: error:' "$log" && ! grep -q '^RESULT' "$log"; then
+    echo "NOBUILD ($(grep -m 1 -E '^[^ ]+:[0-9]+: error:' "$log" | cut -c 1-100))"
+  elif [ "$rc" -eq 0 ] && grep -q '^RESULT PASS' "$log"; then
+    echo SURVIVED
+  else
+    echo "NORESULT (exit $rc, no result line, see $log)"
+  fi
+}
 
-while IFS=$'\t' read -r id unit class file line op old new test waiver; do
-  [ "$id" = id ] && continue
-  [ -n "$id" ] || continue
-  wanted "$id" "$unit" || continue
-  top=${test%%.*}
-  name=${test#*.}
-  work=$BUILD/$id
-  log=$work/run.log
+# Copy, mutate and run one row; writes the verdict line to its folder
+run_row() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 op=$6 old=$7 new=$8 test=$9 waiver=${10}
+  local top=${test%%.*}
+  local name=${test#*.}
+  local work=$BUILD/$id
+  local log=$work/run.log
+  local current changed dir rc verdict
 
   # Fresh copy of the sources
   rm -rf "$work"
@@ -63,9 +77,8 @@ while IFS=$'\t' read -r id unit class file line op old new test waiver; do
   # The old text must still be on its line
   current=$(sed -n "${line}p" "$work/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "$id $unit $test: line gone ($file:$line)"
-    gone=$((gone + 1))
-    continue
+    echo "$id $unit $class $file:$line $op $test: GONE (line no longer holds the old text)" > "$work/verdict"
+    return
   fi
 
   # Apply the one-line change, keeping the indentation
@@ -81,49 +94,71 @@ open(path, "w").write("\n".join(lines))
 PY
   changed=$(diff "$ROOT/$file" "$work/$file" | grep -c '^[<>]')
   if [ "$changed" -ne 2 ]; then
-    echo "$id $unit $test: NOBUILD (change is not one line)"
-    nobuild=$((nobuild + 1))
-    continue
+    echo "$id $unit $class $file:$line $op $test: NOBUILD (change is not one line)" > "$work/verdict"
+    return
   fi
 
-  # Build check, since a copy that does not compile kills nothing
-  dir=$(bench_dir "$top") || { echo "$id $unit $test: no testbench $top"; nobuild=$((nobuild + 1)); continue; }
-  if ! (cd "$work" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing \
-      -f "dv/unit/$dir/files.f" --top-module "$top") > "$work/build.log" 2>&1; then
-    echo "$id $unit $test: NOBUILD (see $work/build.log)"
-    nobuild=$((nobuild + 1))
-    continue
-  fi
+  dir=$(bench_dir "$top") || {
+    echo "$id $unit $class $file:$line $op $test: NOBUILD (no testbench $top)" > "$work/verdict"
+    return
+  }
 
   # Run the row's test inside the copy
   (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "dv/unit/$dir/files.f" "$top" "$name" "$SEED" "$work/sim") \
     > "$log" 2>&1
   rc=$?
-  if [ $rc -eq 124 ]; then
-    verdict="KILLED (time-out)"
-  elif grep -q '^RESULT FAIL' "$log"; then
-    verdict="KILLED ($(grep -m 1 '^RESULT FAIL' "$log" | cut -c 13-))"
-  elif [ $rc -eq 0 ] && grep -q '^RESULT PASS' "$log"; then
-    verdict=SURVIVED
-  elif grep -q '^RESULT PASS' "$log"; then
-    verdict="KILLED (error after the pass line)"
-  else
-    verdict="KILLED (no result line, see $log)"
+  verdict=$(verdict_of "$rc" "$log")
+  if [ "$verdict" = SURVIVED ] && [ -n "$waiver" ]; then
+    verdict="WAIVED ($waiver)"
   fi
-  case "$verdict" in
-    SURVIVED)
-      if [ -n "${waiver:-}" ]; then
-        verdict="SURVIVED, waived: $waiver"
-        waived=$((waived + 1))
-      else
-        survived=$((survived + 1))
-      fi
-      ;;
-    *) killed=$((killed + 1)) ;;
-  esac
-  echo "$id $unit $class $file:$line $op $test: $verdict"
-done < "$TABLE"
+  echo "$id $unit $class $file:$line $op $test: $verdict" > "$work/verdict"
+}
 
-[ "$gone" -gt 0 ] && echo "mutants: $gone rows whose line is gone"
-echo "$killed killed, $survived survived, $waived waived, $nobuild nobuild"
-[ "$survived" -eq 0 ]
+SELECT=("$@")
+mkdir -p "$BUILD"
+echo "mutants: table $TABLE, $JOBS rows at a time, seed $SEED"
+
+# Start the rows, at most JOBS at once
+ids=()
+while IFS=$'\t' read -r id unit class file line op old new test waiver; do
+  [ "$id" = id ] && continue
+  [ -n "$id" ] || continue
+  wanted "$id" "$unit" || continue
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
+  echo "mutants: start $id ($unit, $test)"
+  run_row "$id" "$unit" "$class" "$file" "$line" "$op" "$old" "$new" "$test" "${waiver:-}" &
+done < "$TABLE"
+wait
+
+# Report in table order
+killed=0
+survived=0
+waived=0
+nobuild=0
+timeout=0
+noresult=0
+gone=0
+for id in "${ids[@]}"; do
+  if [ ! -f "$BUILD/$id/verdict" ]; then
+    echo "$id: NORESULT (runner left no verdict)"
+    noresult=$((noresult + 1))
+    continue
+  fi
+  text=$(cat "$BUILD/$id/verdict")
+  echo "$text"
+  case "${text#*: }" in
+    KILLED*) killed=$((killed + 1)) ;;
+    SURVIVED*) survived=$((survived + 1)) ;;
+    WAIVED*) waived=$((waived + 1)) ;;
+    NOBUILD*) nobuild=$((nobuild + 1)) ;;
+    TIMEOUT*) timeout=$((timeout + 1)) ;;
+    GONE*) gone=$((gone + 1)) ;;
+    *) noresult=$((noresult + 1)) ;;
+  esac
+done
+
+echo "$killed killed, $survived survived, $waived waived, $timeout timeout, $nobuild nobuild, $gone gone, $noresult noresult"
+[ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$noresult" -eq 0 ]

@@ -1346,6 +1346,13 @@ module tb_regs;
     sweep_map();
   endtask
 
+  // Descriptor write against an accepted result
+  // A descriptor write is taken only while the commit sequencer is idle, so it never lands
+  // in the cycle that clears the modified vector. Check it on every run.
+  a_desc_write_vs_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(u_regs.u_desc.ram_we && u_regs.u_desc.i_clear_modified));
+
   // Watchdog
   initial begin
     #(longint'(PERIOD_PS) * WATCHDOG);
