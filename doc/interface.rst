@@ -882,8 +882,15 @@ every edge is back in its exact cycle within two slots. ``STATUS.synced``
 is set while no resynchronization is in progress and time is valid or in
 holdover.
 
-While ``i_ptp_valid`` is low, the position advances by ``NOMINAL_INC`` per
-cycle for up to ``HOLDOVER`` cycles (``STATUS.holdover``). After that every
+While ``i_ptp_valid`` is low after time was valid, the position advances by
+``NOMINAL_INC`` per cycle for up to ``HOLDOVER`` cycles
+(``STATUS.holdover``). In holdover the time of output cycle k is ``t(k) =
+t(v) + (k - v) * NOMINAL_INC / 2^24`` ns, where v is the last output cycle
+with valid time. An edge or boundary at T appears in the cycle with ``t(k) <=
+T < t(k+1)``, the time until a gate closes counts from the first whole ns at
+or after t(k), and the decision and ``o_cur_slot`` use the whole ns at or
+below t(k). With no valid time since reset, the block is neither synced nor
+in holdover and every port drives its default gate states. After that every
 port drives its safe gate states with hold released, ``STATUS.safe`` is
 set and ``IRQ_STATUS[4]`` is set, until time is valid again and a
 resynchronization ends.

@@ -148,6 +148,11 @@ module sag_cycle_timer
   end
 
   // Check the increment range and use the nominal increment in holdover
+  //
+  // The extrapolated position is the first whole ns at or after the fractional time, so an
+  // edge lands in the cycle that holds it and the time until close never exceeds the exact
+  // one. The fraction restarts at all ones on valid time, which turns the truncating sum
+  // into a ceiling, and frac4_nz marks a cycle whose time has a fraction.
   logic signed [30:0] inc_full;
   logic               in_range;
   logic        [24:0] frac_sum;
@@ -157,6 +162,9 @@ module sag_cycle_timer
   logic               step4_r;
   logic               rise4_r;
   logic               valid4_r;
+  logic               frac4_nz;
+
+  assign frac4_nz = (frac_r != '1);
 
   always_comb begin
     inc_full = same3_r ? dns3_r : dnsw3_r;
@@ -175,13 +183,13 @@ module sag_cycle_timer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inc4_r   <= '0;
-      frac_r   <= '0;
+      frac_r   <= '1;
       step4_r  <= 1'b0;
       rise4_r  <= 1'b0;
       valid4_r <= 1'b0;
     end else begin
       inc4_r   <= inc4_nxt;
-      frac_r   <= valid3_r ? 24'd0 : frac_sum[23:0];
+      frac_r   <= valid3_r ? '1 : frac_sum[23:0];
       step4_r  <= valid3_r && !rise3_r && !in_range;
       rise4_r  <= rise3_r;
       valid4_r <= valid3_r;
@@ -194,6 +202,16 @@ module sag_cycle_timer
   logic        ho_in_r;
   logic        valid5_r;
   logic        valid6_r;
+  logic        seen_r;
+
+  // Enter holdover only after valid time since reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= 1'b0;
+    end else if (valid4_r) begin
+      seen_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,8 +226,8 @@ module sag_cycle_timer
       end else if (ho_cnt_r != '1) begin
         ho_cnt_r <= ho_cnt_r + 32'd1;
       end
-      ho_past_r <= !valid4_r && (ho_cnt_r > i_holdover);
-      ho_in_r   <= !valid4_r && (ho_cnt_r <= i_holdover);
+      ho_past_r <= seen_r && !valid4_r && (ho_cnt_r > i_holdover);
+      ho_in_r   <= seen_r && !valid4_r && (ho_cnt_r <= i_holdover);
       valid5_r  <= valid4_r;
       valid6_r  <= valid5_r;
     end
@@ -300,6 +318,8 @@ module sag_cycle_timer
   logic [POS_W-1:0] pt_r;
   logic             track_r;
   logic [      7:0] inc5_r;
+  logic             nz5_r;
+  logic             nz6_r;
   logic [  POS_W:0] ninc5_r;
   logic [POS_W-1:0] pt_base;
   logic [  POS_W:0] pt_sum;
@@ -308,9 +328,13 @@ module sag_cycle_timer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inc5_r  <= '0;
+      nz5_r   <= 1'b0;
+      nz6_r   <= 1'b0;
       ninc5_r <= CYCLE;
     end else begin
       inc5_r  <= inc4_r;
+      nz5_r   <= frac4_nz;
+      nz6_r   <= nz5_r;
       ninc5_r <= CYCLE - {16'd0, inc4_r};
     end
   end
@@ -336,7 +360,10 @@ module sag_cycle_timer
   end
 
   // Register the values of the next output cycle
-  logic [POS_W-1:0] pos1_r;
+  //
+  // Decisions and the slot number compare the time itself, so they take the whole ns at or
+  // below it (floor1_r) rather than the edge position.
+  logic [POS_W-1:0] floor1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,10 +372,16 @@ module sag_cycle_timer
       o_next_pos_end  <= '0;
       o_next_bnd      <= 1'b0;
       o_next_dist_bnd <= '0;
-      pos1_r          <= '0;
+      floor1_r        <= '0;
     end else begin
       logic [POS_W:0] to_bnd;
-      pos1_r         <= pt_base;
+      if (!nz6_r) begin
+        floor1_r <= pt_base;
+      end else if (pt_base == '0) begin
+        floor1_r <= POS_W'(CYCLE - 1'b1);
+      end else begin
+        floor1_r <= pt_base - 1'b1;
+      end
       o_next_track   <= track_r && !trigger && !snap;
       o_next_inc     <= inc5_r;
       o_next_pos_end <= pt_sum;
@@ -364,7 +397,7 @@ module sag_cycle_timer
     end
   end
 
-  assign o_next_pos  = pos1_r;
+  assign o_next_pos  = floor1_r;
   assign o_next_pos1 = pt_r;
 
   // Request the seek and count the travel since its position
@@ -443,6 +476,12 @@ module sag_cycle_timer
 
   // Seek request only while synchronizing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seek |-> rs_r == RS_SEEK);
+
+  // Holdover and safe state only follow valid time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ho_in_r || ho_past_r) |-> seen_r);
+
+  // Valid time carries no fraction
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> !frac4_nz);
 
   // Resynchronization ends within its bound
   assert property (@(posedge i_clk) disable iff (!i_rst_n) not ((rs_r == RS_SEEK) [* 60]));

@@ -143,11 +143,13 @@ module tb_gate_unit;
   longint tq             [MAXC];
   bit     vq             [MAXC];
   longint mt             [MAXC];
+  longint mf             [MAXC];
   longint basek          [MAXC];
   bit     skip           [MAXC];
   bit     skip_stat      [MAXC];
   bit     safe_exp       [MAXC];
   bit     ho_exp         [MAXC];
+  bit     sync_exp       [MAXC];
   int     ncyc;
 
   // Events by input cycle
@@ -382,6 +384,10 @@ module tb_gate_unit;
   endtask
 
   // Model time for output cycles
+  //
+  // In holdover the time of a cycle has a fraction. The edge time mt is the first whole ns
+  // at or after it, so an edge at T lands in cycle k when mt[k] <= T < mt[k+1]. Position
+  // compares (decision window, slot) use the whole ns at or below it (mf).
   task automatic finish_gen();
     int lastv;
     int nbad;
@@ -395,22 +401,36 @@ module tb_gate_unit;
       foreach (ev_base[w]) if (c >= w) basek[k] = ev_base[w];
       if (c < 0 || c >= ncyc) begin
         mt[k] = (c < 0) ? tq[0] : tq[ncyc-1];
+        mf[k] = mt[k];
         safe_exp[k] = 1'b0;
         ho_exp[k] = 1'b0;
+        sync_exp[k] = 1'b0;
         continue;
       end
       if (vq[c]) begin
         lastv = c;
         mt[k] = tq[c];
+        mf[k] = tq[c];
         nbad = 0;
         safe_exp[k] = 1'b0;
         ho_exp[k] = 1'b0;
+        sync_exp[k] = 1'b1;
+      end else if (lastv < 0) begin
+        // No valid time since reset, so neither holdover nor safe state
+        mt[k] = tq[0];
+        mf[k] = tq[0];
+        safe_exp[k] = 1'b0;
+        ho_exp[k] = 1'b0;
+        sync_exp[k] = 1'b0;
       end else begin
+        longint ext;
         nbad++;
-        if (lastv < 0) mt[k] = tq[0];
-        else mt[k] = tq[lastv] + ((longint'(c - lastv) * longint'(NOMINAL)) >>> 24);
+        ext = longint'(c - lastv) * longint'(NOMINAL);
+        mt[k] = tq[lastv] + ((ext + 64'sd16_777_215) >>> 24);
+        mf[k] = tq[lastv] + (ext >>> 24);
         safe_exp[k] = nbad > HOLDOVER;
-        ho_exp[k]   = nbad <= HOLDOVER;
+        ho_exp[k] = nbad <= HOLDOVER;
+        sync_exp[k] = nbad <= HOLDOVER;
       end
     end
 
@@ -443,8 +463,8 @@ module tb_gate_unit;
     for (int k = k0; k < ncyc; k++) begin
       longint pk;
       longint pp;
-      pk = posof(mt[k], basek[k]);
-      pp = posof(mt[k-1], basek[k]);
+      pk = posof(mf[k], basek[k]);
+      pp = posof(mf[k-1], basek[k]);
       if (pk >= thr && !(pp >= thr && pp <= pk)) return k;
     end
     return -1;
@@ -453,10 +473,14 @@ module tb_gate_unit;
   // Time scenario of each test
   longint margin;
 
+  longint sec_fixed = -64'sd1;
+  int     lead_invalid = 4;
+
   task automatic start_time(input longint ppm);
     longint s;
     longint p0;
     s = 64'sd4_900_000_000 + longint'($urandom_range(0, 100_000));
+    if (sec_fixed >= 0) s = sec_fixed;
     t0 = s * NSEC + NSEC - 64'sd20_000 - longint'($urandom_range(0, 5000));
     p0 = CYC - 64'sd40_000 - longint'($urandom_range(0, 2000));
     base0 = posof(t0, p0);
@@ -466,7 +490,7 @@ module tb_gate_unit;
     rel_fs = 0;
     gc = 0;
     gvalid = 1'b0;
-    adv(4);
+    adv(lead_invalid);
     gvalid = 1'b1;
     win_at.push_back(gc);
     win_kind.push_back(2);
@@ -478,6 +502,7 @@ module tb_gate_unit;
   endtask
 
   bit do_base;
+  longint first_ctime = -64'sd5;
 
   // Common first switch, head of the first list, jump to its tail and the second switch
   task automatic scenario_main(input int li_a, input int li_b, input bit do_steps,
@@ -488,7 +513,7 @@ module tb_gate_unit;
       ev_cancel[3000] = 1'b1;
       commit_at(3500, li_a, -64'sd3_000_000);
     end else begin
-      commit_at(100, li_a, -64'sd5);
+      commit_at(100, li_a, first_ctime);
     end
     adv_to(1000);
     if (do_steps) begin
@@ -617,6 +642,29 @@ module tb_gate_unit;
       "base_write": begin
         do_base = 1'b1;
         start_time(64'sd30);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "sec_borrow": begin
+        // Put the first change time a few microseconds into a second whose low 24 bits are
+        // zero, so the start of its cycle lies in the previous second and borrows from bit 24.
+        longint ct;
+        sec_fixed   = 64'sd4_915_724_287;
+        first_ctime = 64'sd28_000;
+        start_time(64'sd40);
+        scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+        ct = tq[99] + first_ctime;
+        $display("change time %0d s %0d ns, cycle position %0d ns", ct / NSEC, ct % NSEC, posof(
+                 ct, base0));
+        if ((ct / NSEC) % 64'sd16_777_216 != 0 || ct % NSEC >= posof(ct, base0)) begin
+          $display("RESULT FAIL sec_borrow setup misses the borrow");
+          $finish;
+        end
+      end
+      "no_time": begin
+        // Keep time invalid from before reset to well past the holdover limit, so the unit
+        // must show neither holdover nor the safe state until time first becomes valid.
+        lead_invalid = HOLDOVER + 3000;
+        start_time(64'sd80);
         scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
       end
       "ready_ontime": begin
@@ -757,14 +805,16 @@ module tb_gate_unit;
     // Decision in the first cycle of the window
     if (m_pend && !m_dec && k >= m_ready_from) begin
       longint thr;
+      longint pf;
       longint pp;
       thr = CYC - margin;
-      pp  = posof(mt[k-1], b);
-      if (pk >= thr && !(pp >= thr && pp <= pk) && !bnd) begin
-        if (tk + (CYC - pk) >= m_ctime) begin
+      pf  = posof(mf[k], b);
+      pp  = posof(mf[k-1], b);
+      if (pf >= thr && !(pp >= thr && pp <= pf) && !bnd) begin
+        if (mf[k] + (CYC - pf) >= m_ctime) begin
           m_dec  = 1'b1;
           m_kd   = k;
-          m_late = (tk + (CYC - pk)) > m_bc;
+          m_late = (mf[k] + (CYC - pf)) > m_bc;
           $display("[%0t] model: decided at cycle %0d, late %0d", $time, k, m_late);
         end
       end
@@ -852,10 +902,11 @@ module tb_gate_unit;
       if (active !== (m_act || swap_k)) mismatch(k, "active", active, m_act || swap_k);
       if (safe !== safe_exp[k]) mismatch(k, "safe", safe, safe_exp[k]);
       if (holdover !== ho_exp[k]) mismatch(k, "holdover", holdover, ho_exp[k]);
-      if (synced !== !safe_exp[k]) mismatch(k, "synced", synced, !safe_exp[k]);
-      if (cur_slot_valid !== !safe_exp[k])
-        mismatch(k, "cur_slot_valid", cur_slot_valid, !safe_exp[k]);
-      if (!safe_exp[k] && cur_slot !== 15'(pk / SLOT)) mismatch(k, "cur_slot", cur_slot, pk / SLOT);
+      if (synced !== sync_exp[k]) mismatch(k, "synced", synced, sync_exp[k]);
+      if (cur_slot_valid !== sync_exp[k])
+        mismatch(k, "cur_slot_valid", cur_slot_valid, sync_exp[k]);
+      if (sync_exp[k] && cur_slot !== 15'(posof(mf[k], b) / SLOT))
+        mismatch(k, "cur_slot", cur_slot, posof(mf[k], b) / SLOT);
       if (swap_k) begin
         for (int p = 0; p < PORTS; p++) begin
           if (act_sched[p] !== 8'(lsched[m_new][p]))
