@@ -124,9 +124,9 @@ module sag_alloc_lane
   logic                         rmw_set_r;
   logic        [           1:0] rmw_count_r;
   logic        [           1:0] rmw_wr_r;
-  logic        [OCC_ADDR_W-1:0] rmw_q_addr_r      [RMW_WORDS];
-  logic        [          63:0] rmw_q_mask_r      [RMW_WORDS];
-  logic        [          63:0] rmw_q_data_r      [RMW_WORDS];
+  logic        [OCC_ADDR_W-1:0] rmw_q_addr_r      [2 ** $clog2(RMW_WORDS)];
+  logic        [          63:0] rmw_q_mask_r      [2 ** $clog2(RMW_WORDS)];
+  logic        [          63:0] rmw_q_data_r      [2 ** $clog2(RMW_WORDS)];
   logic                         cap_valid_r;
   logic        [           1:0] cap_index_r;
   logic        [           6:0] rmw_avail;

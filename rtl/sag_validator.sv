@@ -162,8 +162,8 @@ module sag_validator
   logic                               f_offset;
   logic                               f_bound_high;
   logic   [  PCODE_W-1:0]             s2_pcode;
-  logic   [          4:0]             offset_ge;
-  logic   [          4:0]             bound_gt;
+  logic   [          7:0]             offset_ge;
+  logic   [          7:0]             bound_gt;
   logic   [         31:0]             crc_data_term;
 
   // Stage 3
@@ -412,9 +412,9 @@ module sag_validator
     f_period = !period_ok(s2_desc_r.period_us);
 
     // Compare with every period at once, then pick one
-    for (int k = 0; k < 5; k++) begin
-      offset_ge[k] = (s2_desc_r.offset_ns >= period_ns(k));
-      bound_gt[k]  = ({3'd0, s2_desc_r.bound_ns} > period_ns(k));
+    for (int k = 0; k < 8; k++) begin
+      offset_ge[k] = (k < 5) && (s2_desc_r.offset_ns >= period_ns(k));
+      bound_gt[k]  = (k < 5) && ({3'd0, s2_desc_r.bound_ns} > period_ns(k));
     end
     f_offset     = offset_ge[s2_pcode];
     f_bound_high = bound_gt[s2_pcode];
