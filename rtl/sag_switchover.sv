@@ -138,7 +138,7 @@ module sag_switchover
     end
   end
 
-  // Compare the output time with A and with the first boundary at or after C
+  // Compare the output time with A and B. An A before time zero wraps, so it counts as passed.
   logic [4:0] cmp_a_r;
   logic [4:0] cmp_b_r;
   logic [4:0] ge_a_r;
@@ -152,7 +152,7 @@ module sag_switchover
       ge_b_r  <= '0;
     end else begin
       cmp_a_r <= {
-        i_early_time.sec[47:24] > asec_hi_r,
+        (i_early_time.sec[47:24] > asec_hi_r) || ((csec_r[47:24] == '0) && alo_borrow_r),
         i_early_time.sec[47:24] == asec_hi_r,
         i_early_time.sec[23:0] > asec_lo_r,
         i_early_time.sec[23:0] == asec_lo_r,

@@ -155,6 +155,7 @@ module tb_gate_unit;
   // Events by input cycle
   int     ev_ready       [int];
   longint ev_ctime       [int];
+  bit     ev_abs         [int];
   bit     ev_cancel      [int];
   longint ev_base        [int];
   int     win_at         [   $];
@@ -501,6 +502,52 @@ module tb_gate_unit;
     ev_ctime[c] = ctime;
   endtask
 
+  // Commit at an absolute change time
+  task automatic commit_abs(input int c, input int li, input longint ctime);
+    ev_ready[c] = li;
+    ev_ctime[c] = ctime;
+    ev_abs[c]   = 1'b1;
+  endtask
+
+  // Next boundary after the current sample
+  function automatic longint next_boundary();
+    return t0 + rel_fs / 1_000_000 + (CYC - now_pos());
+  endfunction
+
+  // Commit one change time and run through a number of boundaries
+  task automatic range_phase(input int li, input longint ctime, input int crossings,
+                             input bit do_cancel);
+    $display("phase: list %0d, change time %0d s %0d ns, %0d boundaries", li, ctime / NSEC,
+             ctime % NSEC, crossings);
+    commit_abs(gc, li, ctime);
+    adv(100);
+    for (int i = 0; i < crossings; i++) begin
+      step_by((CYC - 64'sd15_000) - now_pos(), 1'b1);
+      adv_to(5_000);
+    end
+    if (do_cancel) begin
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+    end
+    adv(300);
+  endtask
+
+  // Change times at zero, near the first boundary after zero, far in the past, far in the
+  // future, and at or next to the coming boundary
+  task automatic scenario_range();
+    longint first_bnd;
+    first_bnd = base0 % CYC;
+    adv(300);
+    range_phase(1, 0, 1, 1'b0);
+    range_phase(2, first_bnd, 1, 1'b0);
+    range_phase(1, first_bnd + 1, 1, 1'b0);
+    range_phase(2, 64'sd12_345 * NSEC + 64'sd678, 1, 1'b0);
+    range_phase(1, next_boundary() + 64'sd1_000_000 * NSEC, 2, 1'b1);
+    range_phase(1, next_boundary(), 1, 1'b0);
+    range_phase(2, next_boundary() + 1, 2, 1'b0);
+    range_phase(1, next_boundary() - 1, 1, 1'b0);
+  endtask
+
   bit do_base;
   longint first_ctime = -64'sd5;
 
@@ -666,6 +713,10 @@ module tb_gate_unit;
         lead_invalid = HOLDOVER + 3000;
         start_time(64'sd80);
         scenario_main(1, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "change_range": begin
+        start_time(64'sd70);
+        scenario_range();
       end
       "ready_ontime": begin
         start_time(64'sd80);
@@ -994,7 +1045,7 @@ module tb_gate_unit;
         li = ev_ready[cyc];
         load_shadow(li);
         for (int p = 0; p < PORTS; p++) ccfg.port_cfg[p].sched = lsched[li][p];
-        m_ctime = tq[cyc-1] + ev_ctime[cyc];
+        m_ctime = ev_abs.exists(cyc) ? ev_ctime[cyc] : tq[cyc-1] + ev_ctime[cyc];
         change_time.sec = 48'(m_ctime / NSEC);
         change_time.ns = 30'(m_ctime % NSEC);
         sw_ready = 1'b1;
@@ -1059,6 +1110,10 @@ module tb_gate_unit;
     if (swap_seen != m_swaps) errors++;
     if (late_seen != m_lates) errors++;
     if (checked < 1000) errors++;
+    if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
+      $display("change_range expects 7 switches of which 4 late in the model");
+      errors++;
+    end
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
     $finish;
