@@ -1,0 +1,178 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported only
+faults that they could show with a failing case. A second review of the plan
+added six cases later. Each finding below was fixed in the plan or the
+specification, and each names the test that covers it. Tests are named
+``testbench.test``. ``tb_top`` tests run at the top level against the
+reference model, the others are unit tests.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 1,522-byte stream with offset 1,000 ns was given the window from
+       1,024 ns to 13,568 ns, but its last bit arrives at 13,240 ns, so the
+       frame could never fit and left a period late.
+     - high
+     - A window starts no earlier than the queue time ``e``, which adds the
+       late arrival, the reception and the forwarding latency to the
+       release, and the validator checks the bound against it.
+     - ``tb_top.stream_64``, ``tb_top.stream_1522``
+   * - R2
+     - A 108-byte frame has a wire time of exactly four slots, so the cycles
+       between gate open and the first bit made the length check refuse it
+       in every window.
+     - high
+     - The window length includes ``START_GUARD``.
+     - ``tb_top.zero_slack`` (76, 108 and 1,516 bytes)
+   * - R3
+     - Two class-6 streams with abutting windows merged into one run. The
+       frame queued first left first and the other one ended 4.9 us past
+       its deadline. Strict priority across classes did the same.
+     - high
+     - The filter returns each passed frame's eligibility slot per egress
+       port from the active placement records, which are banked like the
+       lists, and the queue manager appends the frame at that slot.
+     - ``tb_top.inversion_same_class``, ``tb_top.inversion_cross_class``
+   * - R4
+     - The new list's hold lead for a run at slot 0 sat in the last entry of
+       that list while the old list still ran, so a preemptable frame was on
+       the wire when the express window opened. An old run that wraps the
+       boundary admitted a frame that overran into the new cycle.
+     - high
+     - After the decision, hold is the old list's hold OR the hold that the
+       new list's last entry asks for, and the time until close is capped
+       at the boundary plus the time that entry 0 of the new list keeps the
+       gates open. The same applies to the first switch after reset.
+     - ``tb_top.switch_slot_zero``, ``tb_gate_unit.ready_ontime``,
+       ``tb_top.review_switch_express_cap``
+   * - R5
+     - Placement records were never cleared, and a remove read the
+       descriptor that software had already zeroed, so windows leaked or a
+       neighbour's slot was freed.
+     - high
+     - Per-stream placement metadata (placed flag, egress mask, period, L)
+       is kept at placement. A full commit clears the placed flags. Remove
+       and rollback never read the descriptor.
+     - ``tb_top.commit_module_swap``
+   * - R6
+     - A window over slots 31,249, 0 and 1 was never found, because bits 18
+       to 63 of word 488 counted as occupied and no run carried into word 0.
+     - medium
+     - Those bits do not exist, and a run ending at bit 17 of word 488
+       carries into word 0 in the search and in the compiler.
+     - ``tb_top.commit_wrap_window``, ``tb_alloc.wrap``,
+       ``tb_alloc.wrap_edge``, ``tb_gcl.gcl_wrap``
+   * - R7
+     - The occupancy clear overlapped the ID sort. A duplicate-ID rejection
+       left the maps zeroed but not stale, and the next incremental add
+       overlapped a live window.
+     - high
+     - The clear starts only after every validator check has passed, and
+       the maps are stale from the start of the clear until a full commit
+       is accepted.
+     - ``tb_top.commit_dup_stale``
+   * - R8
+     - Valid time dropped for 1 ms with 100 ppm drift and came back with
+       normal increments, so no resynchronization started and every edge
+       stayed 53 cycles late. Past holdover the safe state never ended.
+     - medium
+     - The valid bit rising and the end of holdover start a
+       resynchronization.
+     - ``tb_top.dropout_short``, ``tb_top.dropout_long``,
+       ``tb_gate_unit.holdover``
+   * - R9
+     - A babbler sending its own stream inside its open stream gate passed
+       six frames, which took another stream's window.
+     - high
+     - At most one frame passes per stream instance, and any extra frame is
+       a violation.
+     - ``tb_top.babbler_own_gate``, ``tb_filter.duplicate``
+   * - R10
+     - Three entries per isolated window allowed only 85 windows per port,
+       and eleven 1 ms streams overflowed.
+     - medium
+     - Entries are 64 bits and carry the hold rise, so an isolated window
+       costs two entries and a list holds 127 of them. The specification
+       states the entry cost.
+     - ``tb_top.commit_gcl_limit``, ``tb_gcl.gcl_limits``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A scheduled frame whose window was removed at a switch, or skipped by
+       a forward time step, stayed queued and took the windows of later
+       frames of the same class.
+     - high
+     - The queue manager discards and counts a scheduled frame that has not
+       started within ``START_GUARD`` of its eligibility slot. The
+       specification states this rule for the queue manager, and the
+       testbench's queue manager follows it.
+     - ``tb_top.review_stranded_frame``,
+       ``tb_top.review_stranded_frame_full``
+   * - S2
+     - A babbler on another port sent frames matching a healthy stream.
+       Each counted as a violation and blocked the stream, so its correct
+       frames were dropped.
+     - high
+     - A wrong-port frame counts only in its own counter and never toward
+       the block.
+     - ``tb_top.review_wrong_port_babble``, ``tb_filter.wrong_port``
+   * - S3
+     - A frame arriving within ``ARRIVAL_EARLY`` before its release got the
+       previous instance's number, and the stored instance repeated every
+       hypercycle, so an 8 ms stream passed only once.
+     - high
+     - The filter adds ``ARRIVAL_EARLY`` before the reduction and keeps the
+       hypercycle number with the last passed instance.
+     - ``tb_top.review_early_instance``, ``tb_filter.early_instance``,
+       ``tb_filter.stream_8ms``
+   * - S4
+     - At a switch an unscheduled express frame admitted by the old list ran
+       through a window of the new list, because entry 0 of the new list
+       kept its gate open and no cap applied.
+     - high
+     - The time until close before the boundary is the distance to the
+       boundary plus the time that entry 0 of the new list keeps that gate
+       group open.
+     - ``tb_top.review_switch_express_cap``
+   * - S5
+     - A pending switch with a distant change time, for example after the
+       time source stepped back one hour, locked out every commit until
+       reset.
+     - medium
+     - A cancel command, accepted until the switch is decided, drops the
+       pending switch, keeps the active lists and marks the occupancy
+       stale.
+     - ``tb_top.commit_cancel``, ``tb_top.review_cancel_step_back``,
+       ``tb_regs.cancel``, ``tb_gate_unit.cancel``
+   * - S6
+     - An incremental remove whose compile overflowed left the allocator
+       with the stream's windows freed while the active lists still held
+       them.
+     - medium
+     - After a compile overflow of a remove, the stream's windows are set
+       again from its records and metadata and its placed flag is restored.
+     - ``tb_top.commit_remove_overflow``

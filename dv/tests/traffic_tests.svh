@@ -1,0 +1,328 @@
+// Stream traffic, filter and MAC merge tests
+
+  int unsigned frames_sent;
+
+  // Send on-time frames of streams first to first + count - 1
+  task automatic start_frames(int unsigned first, int unsigned count, int unsigned instances,
+                              longint skew_ns = 0);
+    logic [127:0] now_time = ns_at(u_ptp.cycle);
+    logic [127:0] start = hypercycle_start(now_time);
+    for (int unsigned i = first; i < first + count; i++) begin
+      sag_ref_pkg::stream_t s = decode(model.desc[i][0], model.desc[i][1], model.desc[i][2],
+                                       model.desc[i][3]);
+      longint period = 1000 * longint'(s.period_us);
+      int unsigned sent = 0;
+      for (longint r = s.offset; sent < instances && r < 3 * longint'(CYCLE_NS); r += period) begin
+        logic [127:0] release_ns = start + 128'(r);
+        if (release_ns < now_time + 20_000) continue;
+        send_frame(s.ingress, i, s.cls, s.bytes, release_ns, skew_ns);
+        sent++;
+      end
+    end
+  endtask
+
+  // One stream frame with its SFD skew_ns after the release
+  task automatic send_frame(int unsigned port, int unsigned handle, int unsigned cls,
+                            int unsigned bytes, logic [127:0] release_ns, longint skew_ns,
+                            bit match = 1);
+    flt_req_t req;
+    logic [127:0] sfd = skew_ns < 0 ? release_ns - 128'(-skew_ns) : release_ns + 128'(skew_ns);
+    longint at = cycle_of_ns(sfd + 128'(8 * (bytes + 8)));
+    req = '0;
+    req.match = match;
+    req.handle = 8'(handle);
+    req.cls = 3'(cls);
+    req.len = BYTES_W'(bytes);
+    req.ts_ns = 32'(sfd % NS_PER_SEC_W);
+    case (port)
+      0: g_port[0].u_parser.send(req, at, 0);
+      1: g_port[1].u_parser.send(req, at, 0);
+      2: g_port[2].u_parser.send(req, at, 0);
+      3: g_port[3].u_parser.send(req, at, 0);
+      4: g_port[4].u_parser.send(req, at, 0);
+      5: g_port[5].u_parser.send(req, at, 0);
+      6: g_port[6].u_parser.send(req, at, 0);
+      default: g_port[7].u_parser.send(req, at, 0);
+    endcase
+    frames_sent++;
+  endtask
+
+  function automatic int unsigned pops_total();
+    return g_port[0].u_qm.pops + g_port[1].u_qm.pops + g_port[2].u_qm.pops + g_port[3].u_qm.pops
+        + g_port[4].u_qm.pops + g_port[5].u_qm.pops + g_port[6].u_qm.pops + g_port[7].u_qm.pops;
+  endfunction
+
+  // Fill every best-effort class of every port with preemptable frames
+  function automatic void flood_best_effort(int unsigned bytes);
+    for (int c = 0; c < 6; c++) begin
+      g_port[0].u_qm.keep_class_full(c, bytes);
+      g_port[1].u_qm.keep_class_full(c, bytes);
+      g_port[2].u_qm.keep_class_full(c, bytes);
+      g_port[3].u_qm.keep_class_full(c, bytes);
+      g_port[4].u_qm.keep_class_full(c, bytes);
+      g_port[5].u_qm.keep_class_full(c, bytes);
+      g_port[6].u_qm.keep_class_full(c, bytes);
+      g_port[7].u_qm.keep_class_full(c, bytes);
+    end
+  endfunction
+
+  // Scheduled starts seen on the wire
+  task automatic expect_starts(int unsigned expected, string what);
+    note($sformatf("%s: %0d frames sent, %0d scheduled starts, worst start %0d ns after window start",
+                   what, frames_sent, wire_checked, worst_start_delay));
+    check(wire_checked == expected, $sformatf("%s: %0d scheduled starts, expected %0d", what,
+                                              wire_checked, expected));
+    check(worst_start_delay <= longint'(model.active_cfg.start_guard),
+          $sformatf("%s: a frame started %0d ns after its window start", what, worst_start_delay));
+  endtask
+
+  // Streams of one size end to end
+  task automatic test_stream_size(int unsigned bytes);
+    bench_start();
+    configure_ports();
+    for (int unsigned i = 0; i < 4; i++)
+      load_stream(i, 300 + i, 8'h1 << (i + 1), i, 7 - (i % 2), 500, bytes, 1, 30_000 + 61_000 * i,
+                  bound_for(bytes, 3000));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    start_frames(0, 4, 2);
+    wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
+    expect_starts(frames_sent, $sformatf("%0d-byte streams", bytes));
+  endtask
+
+  // Offset whose earliest queue time is slot aligned
+  function automatic int unsigned aligned_offset(int unsigned bytes, int unsigned near);
+    longint lag = longint'(model.cfg.arrival_late) + longint'(model.cfg.fwd_latency)
+        + 8 * longint'(bytes + 8);
+    longint e = ((longint'(near) + lag + SLOT_NS - 1) / SLOT_NS) * SLOT_NS;
+    return int'(e - lag);
+  endfunction
+
+  task automatic test_zero_slack();
+    int unsigned sizes[3] = '{76, 108, 1516};
+    bench_start();
+    configure_ports();
+    foreach (sizes[i])
+      load_stream(i, 400 + i, 8'h1 << (i + 1), 0, 7, 4000, sizes[i], 1,
+                  aligned_offset(sizes[i], 40_000 + 50_000 * i), bound_for(sizes[i], 0));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    foreach (sizes[i])
+      note($sformatf("%0d bytes: window at slot %0d, %0d slots", sizes[i], model.rec_active[i+1][16*i],
+                     window_len(sizes[i], 64)));
+    start_frames(0, 3, 1);
+    wait_cycles(4_000_000 * 1000 / 1876 + 40_000);
+    expect_starts(frames_sent, "zero-slack streams");
+  endtask
+
+  // Two streams whose windows abut on port 1
+  task automatic test_inversion(bit cross_class);
+    int unsigned offset = 50_000;
+    int unsigned la = window_len(300, 64);
+    bench_start();
+    configure_ports();
+    load_stream(0, 500, 8'h02, 0, 6, 500, 300, 2, offset, bound_for(300, 2000));
+    load_stream(1, 501, 8'h02, 2, cross_class ? 7 : 6, 500, 300, 1, offset,
+                bound_for(300, la * SLOT_NS + 2000));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    note($sformatf("windows at slots %0d and %0d, %0d slots each", model.rec_active[1][0],
+                   model.rec_active[1][16], la));
+    check(model.rec_active[1][16] == model.rec_active[1][0] + la, "windows do not abut");
+    start_frames(0, 2, 3);
+    wait_cycles(3 * 500_000 * 1000 / 1876 + 40_000);
+    expect_starts(frames_sent, cross_class ? "abutting windows across classes" : "abutting class-6 windows");
+  endtask
+
+  // Streams on several ports for the loaded cases
+  task automatic load_target_list();
+    for (int p = 0; p < PORTS; p++) bench_write(A_PORT_CFG + 16'(4 * p), 32'hC0C0_00FF);
+    for (int unsigned i = 0; i < 16; i++) begin
+      int unsigned bytes = (i % 3 == 0) ? 1522 : (i % 3 == 1) ? 64 : 700;
+      load_stream(i, 600 + i, 8'h1 << ((i % 7) + 1), 0, 6 + (i % 2), 500, bytes, 1,
+                  7_000 + 29_000 * i, bound_for(bytes, 6000));
+    end
+  endtask
+
+  // One port babbling, every best-effort queue full
+  task automatic test_target();
+    bench_start();
+    bench_write(A_HOLD_ADVANCE, 1280);
+    load_target_list();
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    flood_best_effort(1522);
+    g_port[3].u_parser.babble(1, 0, 0, 0, 64);
+    start_frames(0, 16, 2);
+    wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
+    g_port[3].u_parser.babble(0, 0, 0, 0, 64);
+    note($sformatf("babbler sent %0d frames, %0d fragments cut by hold or express",
+                   g_port[3].u_parser.babble_sent,
+                   g_port[1].u_mm.preemptions + g_port[2].u_mm.preemptions + g_port[3].u_mm.preemptions
+                   + g_port[4].u_mm.preemptions + g_port[5].u_mm.preemptions
+                   + g_port[6].u_mm.preemptions + g_port[7].u_mm.preemptions));
+    note($sformatf("target: %0d windows opened, %0d with a preemptable fragment on the wire",
+                   window_opens, fragments_at_open));
+    expect_starts(frames_sent, "target case");
+    check(window_opens > 0, "no window opened");
+  endtask
+
+  // A stream babbling inside its own gate
+  task automatic test_babbler_own_gate();
+    logic [127:0] start;
+    bench_start();
+    configure_ports();
+    bench_write(A_BLOCK_THRESHOLD, 4);
+    for (int unsigned i = 0; i < 4; i++)
+      load_stream(i, 700 + i, 8'h1 << (i + 2), i, 7, 500, 200, 1, 40_000 + 53_000 * i,
+                  bound_for(200, 3000));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    start_frames(0, 4, 2);
+    start = hypercycle_start(ns_at(u_ptp.cycle));
+
+    // Copies of stream 0 inside its own arrival window
+    for (int k = 0; k < 6; k++) begin
+      logic [127:0] r = start + 128'(40_000 + 500_000);
+      if (r < ns_at(u_ptp.cycle) + 20_000) r += 128'(CYCLE_NS);
+      send_frame(0, 0, 7, 200, r, 100 + 50 * k);
+    end
+    frames_sent -= 6;
+    wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
+    note($sformatf("stream 0 violations %0d blocked %0d", violations[0], blocked[0]));
+    check(blocked[0] || violations[0] >= 4, "babbler not blocked");
+    expect_starts(wire_checked, "healthy streams");
+    check(wire_checked >= frames_sent - 2, $sformatf("%0d of %0d frames started", wire_checked, frames_sent));
+  endtask
+
+  // Read the filter counters of a stream and compare
+  task automatic check_counters(int unsigned i);
+    logic [31:0] value;
+    bench_write(A_RB_ADDR, {4'(RB_COUNTERS), 4'd0, 12'd0, 12'(i)});
+    for (int k = 0; k < 7; k++)
+      bench_expect(A_RB_DATA + 16'(4 * k), counters[i][k], '1, $sformatf("stream %0d counter %0d", i, k));
+    bench_expect(A_RB_DATA + 16'(28), {23'd0, blocked[i], 8'(violations[i])}, 32'h1FF,
+                 $sformatf("stream %0d state", i));
+  endtask
+
+  // Every drop reason, blocking, unblocking and read-back
+  task automatic test_filter(int unsigned part);
+    logic [127:0] start;
+    logic [127:0] r;
+    logic [31:0] value;
+    bench_start();
+    configure_ports();
+    bench_write(A_BLOCK_THRESHOLD, 5);
+    load_stream(0, 800, 8'h02, 0, 7, 500, 256, 1, 60_000, bound_for(256, 3000));
+    load_stream(1, 801, 8'h04, 1, 6, 1000, 128, 1, 90_000, bound_for(128, 3000));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    bench_write(A_IRQ_STATUS, 32'h3F);
+    bench_write(A_IRQ_ENABLE, 32'h20);
+    start = hypercycle_start(ns_at(u_ptp.cycle)) + 128'(CYCLE_NS);
+    wait_until_ns(start - 50_000);
+    r = start + 128'(60_000);
+
+    // Pass, duplicate and each drop reason of stream 0
+    send_frame(0, 0, 7, 256, r, 0);
+    send_frame(0, 0, 7, 256, r, 200);
+    send_frame(2, 0, 7, 256, r, 0);
+    send_frame(0, 0, 7, 300, r, 0);
+    send_frame(0, 0, 7, 256, r, 2_000);
+    send_frame(0, 200, 7, 256, r, 0);
+    send_frame(0, 0, 7, 64, r, 0, 0);
+    send_frame(0, 0, 0, 64, r, 0, 0);
+    send_frame(1, 1, 6, 128, start + 128'(90_000), -400);
+    frames_sent = 2;
+    wait_until_ns(r + 128'(100_000));
+    for (int r2 = 1; r2 < 8; r2++)
+      check(reason_seen[r2] > 0 || r2 == R_BLOCKED, $sformatf("reason %0d never seen", r2));
+    bench_expect(A_UNMATCHED_DROPS, unmatched_drops[0], '1, "UNMATCHED_DROPS[0]");
+    if (part >= 1) begin
+      // Violations up to the block
+      for (int k = 0; k < 3; k++) send_frame(0, 0, 7, 256, r + 128'(500_000), 3_000 + 100 * k);
+      wait_until_ns(r + 128'(600_000));
+      check(blocked[0], "model did not block stream 0");
+      bench_read(A_IRQ_STATUS, value);
+      check(value[5] && irq, $sformatf("IRQ_STATUS 0x%08h irq %0d after block", value, irq));
+      send_frame(0, 0, 7, 256, r + 128'(1_000_000), 0);
+      wait_until_ns(r + 128'(1_100_000));
+      check(reason_seen[R_BLOCKED] > 0, "blocked stream passed");
+      check_counters(0);
+
+      // Unblock and pass again
+      bench_write(A_UNBLOCK, 0);
+      blocked[0] = 0;
+      violations[0] = 0;
+      send_frame(0, 0, 7, 256, r + 128'(1_500_000), 0);
+      frames_sent++;
+      wait_until_ns(r + 128'(1_600_000));
+      check_counters(0);
+    end
+    if (part >= 2) begin
+      check_counters(1);
+      check_counters(200);
+    end
+    wait_cycles(20_000);
+  endtask
+
+  // Hold advance too small for the preemptable remainder
+  task automatic test_overrun();
+    logic [31:0] value;
+    int unsigned total = 0;
+    bench_start();
+    bench_write(A_HOLD_ADVANCE, 64);
+    load_target_list();
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    flood_best_effort(1522);
+    start_frames(0, 16, 2);
+    expect_overruns = 1;
+    wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
+    for (int p = 0; p < PORTS; p++) begin
+      bench_read(A_OVERRUN_COUNT + 16'(4 * p), value);
+      note($sformatf("port %0d: OVERRUN_COUNT %0d, testbench %0d", p, value, overruns_seen[p]));
+      check(value == overruns_seen[p], $sformatf("port %0d OVERRUN_COUNT %0d, expected %0d", p, value,
+                                                 overruns_seen[p]));
+      total += value;
+    end
+    note($sformatf("%0d fragments on the wire at a window start", fragments_at_open));
+    check(total > 0, "no overrun provoked");
+  endtask
+
+  // A rejected commit leaves every filter entry inactive
+  task automatic test_filter_after_reject();
+    bit accepted;
+    logic [127:0] start;
+    bench_start();
+    configure_ports();
+    load_stream(0, 900, 8'h02, 0, 7, 1000, 76, 1, 40_000, bound_for(76, 0));
+    commit(MODE_FULL, 0, boundary_after(u_ptp.cycle, 300_000), accepted, 0);
+    check(!accepted, "zero-slack stream of 1 ms was placed");
+    start = hypercycle_start(ns_at(u_ptp.cycle)) + 128'(CYCLE_NS);
+    wait_until_ns(start - 20_000);
+    send_frame(0, 0, 7, 76, start + 128'(40_000), 0);
+    send_frame(0, 0, 7, 76, start + 128'(1_040_000), 0);
+    wait_until_ns(start + 128'(1_100_000));
+    check(responses == 2, $sformatf("%0d responses, expected 2", responses));
+    check(reason_seen[R_INACTIVE] == 2, "matched frames not dropped as inactive");
+  endtask
+
+  task automatic traffic_dispatch(string name, output bit found);
+    found = 1;
+    case (name)
+      "stream_64": test_stream_size(64);
+      "stream_1522": test_stream_size(1522);
+      "zero_slack": test_zero_slack();
+      "inversion_same_class": test_inversion(0);
+      "inversion_cross_class": test_inversion(1);
+      "target_babble_flood": test_target();
+      "babbler_own_gate": test_babbler_own_gate();
+      "filter_reasons": test_filter(0);
+      "block_unblock": test_filter(1);
+      "counter_readback": test_filter(2);
+      "overrun_hold_advance": test_overrun();
+      "filter_after_reject": test_filter_after_reject();
+      default: found = 0;
+    endcase
+  endtask
