@@ -176,4 +176,14 @@ module sag_alloc
     );
   end
 
+  // Handshake invariants
+`ifndef SYNTHESIS
+  a_one_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_clear_done, o_place_done, o_revert_done}));
+  a_no_start_overlap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({i_clear_start, i_place_start, i_revert}));
+  a_compiler_reads_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |i_cmp_occ_en |-> !(i_clear_start || i_place_start || i_revert));
+`endif
+
 endmodule
