@@ -28,7 +28,7 @@ Parameters and constants
      - 8 (2 to 8 legal)
      - ports, each with 8 traffic classes
    * - ``STREAMS``
-     - 256 (16 to 256, a power of two)
+     - 256 (16 is also legal)
      - descriptor entries
    * - ``GCL_DEPTH``
      - 256

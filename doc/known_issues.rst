@@ -1,0 +1,89 @@
+Known issues
+============
+
+This list holds every failing test kept in the suite, every missed target,
+every feature that is not built yet and every weakness found by a test, a
+proof or by reading the design. Each has one line and its reason.
+
+Failing tests
+-------------
+
+No test listed in the suite fails. A test marked ``known`` in a
+``tests.txt`` file would be listed here.
+
+Not built yet
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - ``make pnr`` (placement and routing at both corners, equivalence of
+       the routed netlist, a gate-level test and an X-start reset check)
+     - It is a release step outside the per-landing checks and has not been
+       run. Only full-size synthesis with a layout estimate has been run.
+   * - Top-level testbench at the reduced size (2 ports, 16 streams)
+     - The reduced build is linted and four units are proved at that size,
+       and the validator's unit testbench runs at 2 and 5 ports, but the
+       top-level tests run at full size only, so ``F_PORT_RANGE`` is checked
+       at unit level only.
+
+Missed or unmeasured targets
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Status
+   * - Line and branch coverage of 90 %
+     - See the figure that ``make coverage`` prints and the README.
+   * - Worst-case full placement within the 250,000-cycle commit
+     - The dense top-level list takes 50,081 cycles and the unit test
+       ``tb_alloc.crowd`` 102,595 cycles of placement. No test builds the
+       worst case of the budget, whose estimate is about 181,000 cycles of
+       placement.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Weakness
+     - Reason
+   * - A filter request in flight at a switch
+     - It reads the old filter table entry but the new placement records 20
+       cycles later, so its eligibility slots can come from the new
+       schedule.
+   * - A decided switch whose boundary passes during a resynchronization
+     - The banks swap when the lookup starts rather than in the boundary
+       cycle. Only the outputs after the recovery are checked.
+   * - Switch decision during holdover
+     - It is not tested, and the rounded-down holdover time that the
+       decision and ``o_cur_slot`` use is covered only incidentally.
+   * - Time until close looks ahead three entries
+     - It is exact for every list that the compiler produces, but not for a
+       list in which one gate group stays open over three or more entries.
+   * - Transmission selection decides in the cycle of its inputs
+     - The path from ``i_q_valid`` and ``i_q_len`` to ``o_q_pop`` has no
+       register and met the clock by a few ps in unit synthesis with 600 ps
+       port delays.
+   * - Duplicate detection keys on the hypercycle within the second
+     - Two frames of one instance exactly one second apart, with every frame
+       between them lost, count as duplicates.
+   * - Change times within one hypercycle of 2^48 s
+     - The boundary after such a change time wraps to zero and the switch
+       counts as late at once.
+   * - Incremental align copies every record of every placed stream
+     - An incremental commit took 5,031 cycles against the 8,000-cycle
+       target, with less margin than a copy of changed records would give.
+   * - Testbench lint
+     - The testbench is linted by slang, but not clean under Verilator
+       ``-Wall`` (width and blocking-assignment warnings in test code).
+   * - Mutants run on one seed
+     - Each mutant row ran with seed 1 only.

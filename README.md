@@ -80,13 +80,34 @@ which runs `make lint`, `make elab` and `make test`.
 | `make elab` | synthesis elaboration, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator, from a random initial register state |
 | `make coverage` | line and branch coverage in Verilator |
+| `make formal` | reduced-size proofs (2 ports, 16 streams) |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
 | `make synth` | full-size synthesis at the slow corner |
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Not measured yet.
+Each figure names the make target and the test that measured it. Simulation
+figures are from seed 1.
+
+| Quantity | Target | Measured | Where |
+|---|---|---|---|
+| Full commit, 256 streams and 4,096 instances | 250,000 cycles | 50,081 cycles | `make test`, `tb_top.commit_full_dense` |
+| Incremental remove on that list | 8,000 cycles | 5,015 cycles | `make test`, `tb_top.commit_incremental` |
+| Incremental add on that list | 8,000 cycles | 5,031 cycles | `make test`, `tb_top.commit_incremental` |
+| Edges exact again after a forward step (3.5 us across an edge, 8.5 us across the boundary) | two slots (273 cycles) | 43 cycles | `make test`, `tb_top.step_forward_edge`, `tb_top.step_boundary` |
+| Edges exact again after a 10 us backward step | two slots (273 cycles) | 0 cycles | `make test`, `tb_top.step_backward_edge`, `tb_top.step_boundary` |
+| Scheduled frames in their windows with a babbling port and full preemptable queues | all | 32 of 32, latest start 3 ns after the window start | `make test`, `tb_top.target_babble_flood` |
+| Express window openings with a preemptable fragment on the wire | none | 0 of 35 | `make test`, `tb_top.target_babble_flood` |
+| Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
+| Full-size synthesis, slow corner, 533 MHz | no negative slack | met with 33 ps to spare (layout estimate) | `make synth` |
+| Cells, registers, RAM macros | | 178,996 cells, 38,745 registers, 71 macros | `make synth` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Reduced-size proofs | | 13 of 13 pass | `make formal` |
+
+Placement and routing have not been run, so no slack after layout is
+claimed.
 
 ## Known issues
 
