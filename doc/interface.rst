@@ -832,6 +832,7 @@ read-back of a shadow GCL waits while a port executor fetches from it.
      - ``RB_DATA[0..6]`` counters, ``RB_DATA[7]`` state
 
 Targets 0 to 2 are refused with ``ERR_BUSY`` while a commit is computed.
+A write with another target completes at once and clears ``RB_DATA``.
 
 Switchover
 ----------
@@ -920,9 +921,10 @@ Frame dispatch and ingress filter
 ---------------------------------
 
 Each channel p carries one request per parsed frame with a valid-ready
-handshake. A round-robin arbiter takes at most one request per cycle. The
-response appears on ``o_flt_rsp_valid`` of the same channel a fixed number of
-cycles later, in request order per channel.
+handshake. A round-robin arbiter takes at most one request every two cycles,
+and a waiting channel is served before any other channel is served twice. The
+response appears on ``o_flt_rsp_valid`` of the same channel exactly 22 cycles
+after the request was accepted, in request order per channel.
 
 .. list-table:: Drop reasons
    :header-rows: 1

@@ -183,6 +183,7 @@ module tb_top;
   `include "time_tests.svh"
   `include "traffic_tests.svh"
   `include "review_tests.svh"
+  `include "switch_traffic_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -210,6 +211,7 @@ module tb_top;
     if (!found) time_dispatch(test_name, found);
     if (!found) traffic_dispatch(test_name, found);
     if (!found) review_dispatch(test_name, found);
+    if (!found) switch_traffic_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
