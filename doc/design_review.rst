@@ -56,8 +56,9 @@ First review
        new list's last entry asks for, and the time until close is capped
        at the boundary plus the time that entry 0 of the new list keeps the
        gates open. The same applies to the first switch after reset.
-     - ``tb_top.switch_slot_zero``, ``tb_gate_unit.ready_ontime``,
-       ``tb_top.review_switch_express_cap``
+     - ``tb_top.switch_new_slot0_flood``, ``tb_top.switch_old_wrap_flood``,
+       ``tb_top.switch_slot_zero``, ``tb_top.review_switch_express_cap``,
+       ``tb_gate_unit.ready_ontime``
    * - R5
      - Placement records were never cleared, and a remove read the
        descriptor that software had already zeroed, so windows leaked or a
