@@ -844,7 +844,7 @@ The switch happens at the first boundary B with B at or after C whose
 which the commit was accepted. The decision is taken in the first cycle whose
 position is at least ``8,000,000 - SWITCH_MARGIN`` and ``STATUS.decided``
 then rises. The block needs 24 cycles after the acceptance to reduce the
-change time and fetch the new lists' first and last entries, so a commit
+change time and fetch the new lists' first entries and last two entries, so a commit
 accepted less than 24 cycles before that cycle waits for the next boundary. If B is later than the first boundary at or after C, the switch
 is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the output
 cycle that holds B, every port's list, the placement records and the filter
@@ -853,8 +853,8 @@ fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and
 ``IRQ_STATUS[2]`` is set. A backward time step never undoes a switch.
 
 Between the decision and the boundary each port drives hold as its old list's
-hold OR the hold that the new list's last entry asks for at the current
-position. The time until a gate group closes is capped at the distance to the
+hold OR the new list's own hold at the current position, taken over the new
+list's last two entries and released before the second-to-last entry starts. The time until a gate group closes is capped at the distance to the
 boundary plus the time for which entry 0 of the new list keeps that group
 open, which is zero when entry 0 closes it. The same holds for the first
 switch after reset, where the old state is the default gate register with hold

@@ -63,6 +63,11 @@ Weaknesses
    * - A decided switch whose boundary passes during a resynchronization
      - The banks swap when the lookup starts rather than in the boundary
        cycle. Only the outputs after the recovery are checked.
+   * - Hold lead of a new list whose lead reaches past its last two entries
+     - Before a switch the new list's hold is taken from its last two
+       entries, so for runs close together at the end of the new list (runs
+       at slots 31,247 and 31,249 with ``HOLD_ADVANCE`` 1,280) hold rises up
+       to 768 ns late. No test covers it.
    * - Switch decision during holdover
      - It is not tested, and the rounded-down holdover time that the
        decision and ``o_cur_slot`` use is covered only incidentally.

@@ -186,9 +186,10 @@ module sag_port_exec
     return ({1'b0, i} == c - GCL_CNT_W'(1)) ? 8'd0 : i + 8'd1;
   endfunction
 
-  // New list entries fetched for the switch, of the last entry only hold and rise are read
+  // New list entries fetched for the switch, of the last two only start, hold and rise are read
   /* verilator lint_off UNUSEDSIGNAL */
   gcl_entry_t                 ne_last_r;
+  gcl_entry_t                 ne_prev_r;
   /* verilator lint_on UNUSEDSIGNAL */
   gcl_entry_t                 ne0_r;
   gcl_entry_t                 ne1_r;
@@ -208,7 +209,7 @@ module sag_port_exec
       if (i_fetch_new) begin
         nf_cnt_r <= 3'd1;
       end else if (nf_cnt_r != '0) begin
-        nf_cnt_r <= (nf_cnt_r == 3'd5) ? 3'd0 : nf_cnt_r + 3'd1;
+        nf_cnt_r <= (nf_cnt_r == 3'd6) ? 3'd0 : nf_cnt_r + 3'd1;
       end
       nf_rd_r  <= o_new_en;
       nf_dst_r <= nf_cnt_r;
@@ -225,7 +226,8 @@ module sag_port_exec
         3'd2: ne0_r <= i_new_data;
         3'd3: ne1_r <= i_new_data;
         3'd4: ne2_r <= i_new_data;
-        default: ne3_r <= i_new_data;
+        3'd5: ne3_r <= i_new_data;
+        default: ne_prev_r <= i_new_data;
       endcase
     end
   end
@@ -237,7 +239,8 @@ module sag_port_exec
       3'd2: o_new_addr = '0;
       3'd3: o_new_addr = small_mod(2'd1, ncount_r);
       3'd4: o_new_addr = small_mod(2'd2, ncount_r);
-      default: o_new_addr = small_mod(2'd3, ncount_r);
+      3'd5: o_new_addr = small_mod(2'd3, ncount_r);
+      default: o_new_addr = (ncount_r < GCL_CNT_W'(2)) ? '0 : 8'(ncount_r - GCL_CNT_W'(2));
     endcase
   end
 
@@ -358,8 +361,14 @@ module sag_port_exec
       st_hold_nxt   = 1'b1;
     end
 
-    new_hold = (ne_last_r.hold && ({1'b0, ne_last_r.start_ns} < i_next_pos_end))
-        || (ne_last_r.rise && ({1'b0, ne_last_r.rise_ns} < i_next_pos_end));
+    // Follow the new list over its last two entries, so the hold lead of a run that wraps the
+    // boundary is held even when it starts in the entry before the last
+    if ({1'b0, ne_last_r.start_ns} < i_next_pos_end) begin
+      new_hold = ne_last_r.hold || (ne_last_r.rise && ({1'b0, ne_last_r.rise_ns} < i_next_pos_end));
+    end else begin
+      new_hold = (ncount_r >= GCL_CNT_W'(2)) && ({1'b0, ne_prev_r.start_ns} < i_next_pos_end)
+          && (ne_prev_r.hold || (ne_prev_r.rise && ({1'b0, ne_prev_r.rise_ns} < i_next_pos_end)));
+    end
   end
 
   // Entry registers change at the end of this cycle

@@ -167,13 +167,16 @@
     hold_level = e[24] || (e[25] && pos >= e[54:32]);
   endfunction
 
-  // Hold asked by the last entry of the next list
+  // Hold asked by the last two entries of the next list
   function automatic logic next_last_hold(int p, int unsigned pos);
     logic [63:0] e;
-    if (list_next[p].size() == 0) return 0;
-    e = list_next[p][list_next[p].size()-1];
-    if (pos < e[22:0]) return 0;
-    return e[24] || (e[25] && pos >= e[54:32]);
+    int n;
+    n = list_next[p].size();
+    for (int i = n - 1; i >= 0 && i >= n - 2; i--) begin
+      e = list_next[p][i];
+      if (pos >= e[22:0]) return e[24] || (e[25] && pos >= e[54:32]);
+    end
+    return 0;
   endfunction
 
   // Time the block believes for output cycle k, in 2^-24 ns

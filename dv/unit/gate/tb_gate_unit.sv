@@ -8,11 +8,10 @@ module tb_gate_unit;
   localparam int LEAD = 8;
   localparam int RECOVER = 64;
   localparam int MAXC = 240_000;
-  localparam int NL = 4;
+  localparam int NL = 5;
   localparam longint CYC = 64'sd8_000_000;
   localparam longint NSEC = 64'sd1_000_000_000;
   localparam longint SLOT = 64'sd256;
-  localparam longint HOLD_ADV = 64'sd1216;
   localparam int HOLDOVER = 2000;
   localparam logic [31:0] NOMINAL = 32'h01E0_418A;
 
@@ -26,9 +25,19 @@ module tb_gate_unit;
   localparam int K_SLOT0 = 2;
   localparam int K_DENSE = 3;
   localparam int K_SINGLE = 4;
+  localparam int K_LEAD = 5;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Hold advance of the list being built, and the start slot of the wrapping run of K_LEAD
+  longint hold_adv = 64'sd1216;
+  longint lead_slot = 64'sd31_249;
+
+  // Expected lead instant per port, and the hold edge found before the switch
+  longint lead_rise               [PORTS];
+  bit     lead_done               [PORTS];
+  logic   lead_prev               [PORTS];
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   always #938 clk = ~clk;
 
   // DUT ports
@@ -239,7 +248,7 @@ module tb_gate_unit;
 
     // Head runs
     s = 4;
-    if (kind == K_WRAP) begin
+    if (kind == K_WRAP || kind == K_LEAD) begin
       rs.push_back(0);
       re.push_back(3);
     end
@@ -259,6 +268,7 @@ module tb_gate_unit;
       // Tail runs
       tail0 = 31250 - 150;
       tail1 = (kind == K_SLOT0) ? 31250 - 10 : (kind == K_WRAP) ? 31250 - 4 : 31250 - 3;
+      if (kind == K_LEAD) tail1 = lead_slot - 8;
       s = tail0;
       while (s < tail1 && rs.size() < 120) begin
         len = (kind == K_DENSE) ? 1 : 1 + $urandom_range(0, 3);
@@ -270,6 +280,10 @@ module tb_gate_unit;
       end
       if (kind == K_WRAP) begin
         rs.push_back(31250 - 2);
+        re.push_back(31250);
+      end
+      if (kind == K_LEAD) begin
+        rs.push_back(lead_slot);
         re.push_back(31250);
       end
     end
@@ -324,8 +338,8 @@ module tb_gate_unit;
           es = seg_s[i];
           ge = seg_e[i];
           if (i == n - 1 && !seg_occ[0]) ge = CYC + seg_e[0];
-          r = ge - HOLD_ADV;
-          if (ge - gs <= HOLD_ADV) begin
+          r = ge - hold_adv;
+          if (ge - gs <= hold_adv) begin
             lists[li][p][i].hold = 1'b1;
             if (i == n - 1 && !seg_occ[0]) lists[li][p][0].hold = 1'b1;
           end else if (i == n - 1 && !seg_occ[0] && r >= CYC) begin
@@ -656,6 +670,20 @@ module tb_gate_unit;
     build_set(1, K_WRAP, 1'b0);
     build_set(2, K_SLOT0, 1'b1);
     build_set(3, K_PLAIN, 1'b0);
+
+    // List 4 ends in a run that wraps the boundary, with its hold lead in the entry before
+    if (test == "wrap_lead") begin
+      for (int p = 0; p < PORTS; p++) begin
+        hold_adv = (p < 4) ? 64'sd1280 : 64'sd64;
+        lead_slot = (p % 2 == 0) ? 64'sd31_249 : 64'sd31_245;
+        lead_rise[p] = lead_slot * SLOT - ((hold_adv < 64) ? 64'sd64 : hold_adv);
+        build_list(4, p, K_LEAD, 8'($urandom_range(1, 254)));
+        $display("port %0d: run from slot %0d, hold advance %0d, lead at %0d, %0d entries", p,
+                 lead_slot, hold_adv, lead_rise[p], lcnt[4][p]);
+        if (lead_rise[p] > CYC - hold_adv) $fatal(1, "lead after the boundary minus the advance");
+      end
+      hold_adv = 64'sd1216;
+    end
     for (int p = 0; p < PORTS; p++) begin
       $display("port %0d: list sizes %0d %0d %0d", p, lcnt[1][p], lcnt[2][p], lcnt[3][p]);
     end
@@ -725,6 +753,12 @@ module tb_gate_unit;
       "ready_late": begin
         start_time(64'sd80);
         scenario_ready_edge(1'b1);
+      end
+      "wrap_lead": begin
+        start_time(64'sd50);
+        commit_at(100, 4, first_ctime);
+        adv_to(20_000);
+        adv(200);
       end
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -805,10 +839,16 @@ module tb_gate_unit;
     return (lcnt[li][p] == 1) ? CYC : longint'(lists[li][p][1].start_ns);
   endfunction
 
+  // Hold of the new list at x, following its last two entries and released before them
   function automatic bit new_hold(input int li, input int p, input longint x);
     gcl_entry_t e;
-    e = lists[li][p][lcnt[li][p]-1];
-    return (e.hold && longint'(e.start_ns) <= x) || (e.rise && longint'(e.rise_ns) <= x);
+    int n;
+    n = lcnt[li][p];
+    for (int i = n - 1; i >= 0 && i >= n - 2; i--) begin
+      e = lists[li][p][i];
+      if (longint'(e.start_ns) <= x) return e.hold || (e.rise && longint'(e.rise_ns) <= x);
+    end
+    return 1'b0;
   endfunction
 
   task automatic mismatch(input int k, input string what, input longint got, input longint exp);
@@ -966,6 +1006,22 @@ module tb_gate_unit;
       end
     end
 
+    // Find each port's hold edge of the wrapping run's lead before the first switch
+    if (test == "wrap_lead" && win && !m_act) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (hold[p] === 1'b1 && lead_prev[p] === 1'b0 && !lead_done[p]) begin
+          lead_done[p] = 1'b1;
+          if (lead_rise[p] < pk || lead_rise[p] > px) begin
+            mismatch(k, $sformatf("lead edge[%0d] at pos", p), pk, lead_rise[p]);
+          end else begin
+            $display("[%0t] port %0d: hold lead rises at %0d in cycle %0d (%0d to %0d)", $time, p,
+                     lead_rise[p], k, pk, px);
+          end
+        end
+      end
+    end
+    for (int p = 0; p < PORTS; p++) lead_prev[p] = hold[p];
+
     // Apply the swap to the model
     if (swap_k) begin
       m_act = 1'b1;
@@ -1110,6 +1166,14 @@ module tb_gate_unit;
     if (swap_seen != m_swaps) errors++;
     if (late_seen != m_lates) errors++;
     if (checked < 1000) errors++;
+    if (test == "wrap_lead") begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (!lead_done[p]) begin
+          $display("port %0d: no hold lead seen before the switch", p);
+          errors++;
+        end
+      end
+    end
     if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
       $display("change_range expects 7 switches of which 4 late in the model");
       errors++;
