@@ -36,7 +36,7 @@ elab:
 
 # Line and branch coverage in Verilator
 coverage:
-	BUILD=$(BUILD)/coverage JOBS=$(JOBS) bash dv/run_coverage.sh
+	BUILD=$(BUILD)/coverage JOBS=$(JOBS) FULL=$(FULL) bash dv/run_coverage.sh
 
 # Prove the reduced-size properties
 formal:

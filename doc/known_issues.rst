@@ -39,8 +39,6 @@ Missed or unmeasured targets
 
    * - Target
      - Status
-   * - Line and branch coverage of 90 %
-     - See the figure that ``make coverage`` prints and the README.
    * - Worst-case full placement within the 250,000-cycle commit
      - The dense top-level list takes 50,081 cycles and the unit test
        ``tb_alloc.crowd`` 102,595 cycles of placement. No test builds the

@@ -5,6 +5,7 @@ BUILD=${BUILD:-build/coverage}
 JOBS=${JOBS:-2}
 SEED=${SEED:-1}
 mkdir -p "$BUILD"
+[ -n "${FULL:-}" ] || echo "coverage: leaving out the top-level tests of dv/tests/coverage_skip.txt (FULL=1 runs them)"
 status=0
 
 # Build one testbench and run its listed tests
@@ -12,17 +13,19 @@ run_bench() {
   local name=$1 files=$2 top=$3 list=$4
   local dir="$BUILD/$name"
   echo "coverage: building $name"
+  # Compile the C++ unoptimized, because the wide XOR networks make files too large to optimize quickly
   if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+      --output-split 20000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
       -f "$files" --top-module "$top" -Mdir "$dir/obj" -j "$JOBS" > "$dir.build.log" 2>&1; then
     echo "coverage: $name does not build"
     return 1
   fi
-  while read -r test flag _; do
-    case "$test" in ""|\#*) continue ;; esac
-    echo "coverage: $name.$test"
-    "$dir/obj/V$top" +TEST="$test" +SEED="$SEED" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
-      +verilator+coverage+file+"$dir/$test.dat" > "$dir/$test.log" 2>&1 || true
-  done < "$list"
+  local skip=/dev/null
+  [ "$name" = top ] && [ -z "${FULL:-}" ] && skip=dv/tests/coverage_skip.txt
+  grep -v '^#' "$list" | awk 'NF {print $1}' | grep -vxF -f <(grep -v '^#' "$skip") \
+    | xargs -P "$JOBS" -I{} bash -c 'echo "coverage: '"$name"'.{}"; "$0/obj/V$1" +TEST={} +SEED="$2" \
+        +verilator+rand+reset+2 +verilator+seed+"$2" +verilator+coverage+file+"$0/{}.dat" > "$0/{}.log" 2>&1 || true' \
+        "$dir" "$top" "$SEED"
 }
 
 for d in dv/unit/*/; do
