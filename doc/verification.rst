@@ -144,5 +144,5 @@ against the 90 % target. No RTL line or branch is excluded. The build is
 unoptimized, because the compiler takes too long on the optimized C++, so
 the eight longest top-level tests are left out by default, as listed with the
 reason in ``dv/tests/coverage_skip.txt``. They still run in ``make test``,
-and ``make coverage FULL=1`` runs them too. Both runs gave 98.0 % of lines
-and 97.8 % of branches.
+and ``make coverage FULL=1`` runs them too. The data of a full run gave 98.0 %
+of lines and 97.8 % of branches, with and without those eight tests.

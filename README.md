@@ -105,7 +105,7 @@ figures are from seed 1.
 | Cells, registers, RAM macros | | 178,996 cells, 38,745 registers, 71 macros | `make synth` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Reduced-size proofs | | 13 of 13 pass | `make formal` |
-| Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 97.8 % of branches | `make coverage`, and the same with `FULL=1` |
+| Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 97.8 % of branches | `make coverage FULL=1`, the same without the eight tests that `make coverage` leaves out |
 
 Placement and routing have not been run, so no slack after layout is
 claimed.
