@@ -55,7 +55,9 @@ against the same schedule.
   instance, blocking after repeated violations, and per-stream counters.
 
 The interface, registers and every rule that a test needs are in
-[doc/interface.rst](doc/interface.rst). The register header for software is
+[doc/interface.rst](doc/interface.rst). How the block is verified is in
+[doc/verification.rst](doc/verification.rst), and the findings of the design
+review with their tests are in [doc/design_review.rst](doc/design_review.rst). The register header for software is
 [sw/sag_tas_regs.h](sw/sag_tas_regs.h).
 
 ## Layout
@@ -64,7 +66,8 @@ The interface, registers and every rule that a test needs are in
 |---|---|
 | rtl/ | RTL, file list `sag.f`, package `sag_pkg.sv` |
 | dv/ | testbench, reference model, unit testbenches, RAM macro models |
-| doc/ | specification and design review |
+| doc/ | specification, verification guide, design review and known issues |
+| formal/ | reduced-size proofs |
 | syn/ | timing constraints |
 | sw/ | register header |
 | tools/ | everything that names the flow's tools (see tools/README.rst) |
@@ -72,7 +75,8 @@ The interface, registers and every rule that a test needs are in
 ## Running
 
 The test command is `make test`. The continuous integration runs `.ci/run`,
-which runs `make lint`, `make elab` and `make test`.
+which installs what the checks use and runs `make lint`, `make elab`,
+`make formal`, `make mutants`, `make coverage` and `make test`.
 
 | Target | What it does |
 |---|---|
