@@ -25,6 +25,8 @@ lint:
 	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top
 	@echo "lint: slang, reduced size"
 	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top $(REDUCED)
+	@echo "lint: register header"
+	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_tas_regs.h
 
 # Run every unit and top-level test in the simulator
 test:
