@@ -16,7 +16,7 @@ run_bench() {
   # Compile the C++ unoptimized, because the wide XOR networks make files too large to optimize quickly
   if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
       --output-split 20000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-      -f "$files" --top-module "$top" -Mdir "$dir/obj" -j "$JOBS" > "$dir.build.log" 2>&1; then
+      -f "$files" --top-module "$top" -Mdir "$dir/obj" -j "$JOBS" < /dev/null > "$dir.build.log" 2>&1; then
     echo "coverage: $name does not build"
     return 1
   fi
@@ -28,16 +28,10 @@ run_bench() {
         "$dir" "$top" "$SEED"
 }
 
-for d in dv/unit/*/; do
-  unit=$(basename "$d")
-  tb="${d}tb_${unit}.sv"
-  [ -f "$tb" ] || tb=$(ls "$d"tb_*.sv 2>/dev/null | head -n 1)
-  [ -n "$tb" ] || continue
-  mkdir -p "$BUILD/$unit"
-  run_bench "$unit" "${d}files.f" "$(basename "$tb" .sv)" "${d}tests.txt" || status=1
-done
-mkdir -p "$BUILD/top"
-run_bench top dv/tb/files.f tb_top dv/tests/tests.txt || status=1
+while read -r bench files top list; do
+  mkdir -p "$BUILD/$bench"
+  run_bench "$bench" "$files" "$top" "$list" || status=1
+done < <(bash dv/benches.sh)
 
 # Merge and report the design files only
 dats=$(find "$BUILD" -name '*.dat')

@@ -22,14 +22,9 @@ add_list() {
     echo "$files $top $name ${flag:-} $dir" >> "$jobs_file"
   done < "$list"
 }
-for dir in dv/unit/*/; do
-  unit=$(basename "$dir")
-  tb="${dir}tb_${unit}.sv"
-  [ -f "$tb" ] || tb=$(ls "$dir"tb_*.sv 2>/dev/null | head -n 1)
-  [ -n "$tb" ] || continue
-  add_list "$unit" "${dir}files.f" "$(basename "$tb" .sv)" "${dir}tests.txt"
-done
-add_list top dv/tb/files.f tb_top dv/tests/tests.txt
+while read -r bench files top list; do
+  add_list "$bench" "$files" "$top" "$list"
+done < <(bash dv/benches.sh)
 
 total=$(wc -l < "$jobs_file")
 echo "run_tests: $total tests, $JOBS at a time"

@@ -1,0 +1,11 @@
+#!/usr/bin/env bash
+# List every testbench as: name, file list, top module, test list
+set -u
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  tb="${dir}tb_${unit}.sv"
+  [ -f "$tb" ] || tb=$(ls "$dir"tb_*.sv 2>/dev/null | head -n 1)
+  [ -n "$tb" ] || continue
+  echo "$unit ${dir}files.f $(basename "$tb" .sv) ${dir}tests.txt"
+done
+echo "top dv/tb/files.f tb_top dv/tests/tests.txt"
