@@ -27,6 +27,11 @@ lint:
 	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top $(REDUCED)
 	@echo "lint: register header"
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_tas_regs.h
+	@echo "lint: format of every RTL file"
+	@for file in rtl/*.sv; do \
+	  verible-verilog-format --flagfile=rtl/.verible-format --verify $$file > /dev/null \
+	    || { echo "lint: $$file is not formatted"; exit 1; }; \
+	done
 
 # Run every unit and top-level test in the simulator
 test:

@@ -7,50 +7,50 @@ module sag_alloc_lane
     parameter int unsigned IDX_W   = $clog2(STREAMS),
     parameter int unsigned REC_W   = IDX_W + INST_W
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Commands, one-cycle pulses
-  input logic i_clear,
-  input logic i_search,
-  input logic i_place,
-  input logic i_rollback,
-  input logic i_walk,
-  input logic i_align,
-  input logic i_log_reset,
+    // Commands, one-cycle pulses
+    input logic i_clear,
+    input logic i_search,
+    input logic i_place,
+    input logic i_rollback,
+    input logic i_walk,
+    input logic i_align,
+    input logic i_log_reset,
 
-  // Command parameters
-  input logic [OCC_ADDR_W-1:0] i_word,
-  input logic [           7:0] i_lo,
-  input logic [          17:0] i_hi,
-  input logic [       L_W-1:0] i_len,
-  input logic [           2:0] i_pow,
-  input logic [           4:0] i_rest,
-  input logic [     REC_W-1:0] i_rec_addr,
-  input logic                  i_set,
-  input logic [   STREAMS-1:0] i_placed,
+    // Command parameters
+    input logic [OCC_ADDR_W-1:0] i_word,
+    input logic [           7:0] i_lo,
+    input logic [          17:0] i_hi,
+    input logic [       L_W-1:0] i_len,
+    input logic [           2:0] i_pow,
+    input logic [           4:0] i_rest,
+    input logic [     REC_W-1:0] i_rec_addr,
+    input logic                  i_set,
+    input logic [   STREAMS-1:0] i_placed,
 
-  // Status
-  output logic o_busy,
-  output logic o_found,
+    // Status
+    output logic o_busy,
+    output logic o_found,
 
-  // Occupancy read port of the compiler, used while idle
-  input  logic                  i_cmp_en,
-  input  logic [OCC_ADDR_W-1:0] i_cmp_addr,
-  output logic [          63:0] o_cmp_data,
+    // Occupancy read port of the compiler, used while idle
+    input  logic                  i_cmp_en,
+    input  logic [OCC_ADDR_W-1:0] i_cmp_addr,
+    output logic [          63:0] o_cmp_data,
 
-  // Shadow placement records
-  output logic              o_rec_en,
-  output logic              o_rec_we,
-  output logic [ REC_W-1:0] o_rec_addr,
-  output logic [SLOT_W-1:0] o_rec_wdata,
-  input  logic [SLOT_W-1:0] i_rec_rdata,
+    // Shadow placement records
+    output logic              o_rec_en,
+    output logic              o_rec_we,
+    output logic [ REC_W-1:0] o_rec_addr,
+    output logic [SLOT_W-1:0] o_rec_wdata,
+    input  logic [SLOT_W-1:0] i_rec_rdata,
 
-  // Active placement records
-  output logic              o_act_en,
-  output logic [ REC_W-1:0] o_act_addr,
-  input  logic              i_act_gnt,
-  input  logic [SLOT_W-1:0] i_act_rdata
+    // Active placement records
+    output logic              o_act_en,
+    output logic [ REC_W-1:0] o_act_addr,
+    input  logic              i_act_gnt,
+    input  logic [SLOT_W-1:0] i_act_rdata
 );
 
   localparam logic [OCC_ADDR_W-1:0] LAST_WORD = OCC_ADDR_W'(OCC_WORDS - 1);
@@ -143,7 +143,7 @@ module sag_alloc_lane
   logic                         rmw_set;
 
   // Undo log
-  logic        [    SLOT_W-1:0] log_r             [LOG_DEPTH];
+  logic        [    SLOT_W-1:0] log_r             [             LOG_DEPTH];
   logic        [ LOG_CNT_W-1:0] log_count_r;
   logic                         rolling_r;
   logic                         log_push;
@@ -165,36 +165,36 @@ module sag_alloc_lane
 
   // Occupancy RAM
   sag_ram_sp #(
-    .DEPTH(512),
-    .WIDTH(64)
+      .DEPTH(512),
+      .WIDTH(64)
   ) u_occ (
-    .i_clk  (i_clk),
-    .i_en   (ram_en),
-    .i_we   (ram_we),
-    .i_addr (ram_addr),
-    .i_wdata(ram_wdata),
-    .o_rdata(ram_rdata)
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
   );
 
   // Search pipeline
   sag_alloc_search u_search (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_flush(search_end),
-    .i_valid(tag_valid_r),
-    .i_word (ram_rdata),
-    .i_addr (tag_addr_r),
-    .i_first(tag_first_r),
-    .i_last (tag_last_r),
-    .i_lo   (tag_lo_r),
-    .i_hi   (tag_hi_r),
-    .i_pow  (pow_r),
-    .i_rest (rest_r),
-    .o_valid(res_valid),
-    .o_found(res_found),
-    .o_last (res_last),
-    .o_addr (res_addr),
-    .o_pos  (res_pos)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(search_end),
+      .i_valid(tag_valid_r),
+      .i_word (ram_rdata),
+      .i_addr (tag_addr_r),
+      .i_first(tag_first_r),
+      .i_last (tag_last_r),
+      .i_lo   (tag_lo_r),
+      .i_hi   (tag_hi_r),
+      .i_pow  (pow_r),
+      .i_rest (rest_r),
+      .o_valid(res_valid),
+      .o_found(res_found),
+      .o_last (res_last),
+      .o_addr (res_addr),
+      .o_pos  (res_pos)
   );
 
   // Word geometry of the search read

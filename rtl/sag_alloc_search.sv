@@ -3,29 +3,29 @@
 module sag_alloc_search
   import sag_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_flush,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
 
-  // Word under test, in the cycle its occupancy data arrives
-  input logic                  i_valid,
-  input logic [          63:0] i_word,
-  input logic [OCC_ADDR_W-1:0] i_addr,
-  input logic                  i_first,
-  input logic                  i_last,
-  input logic [           6:0] i_lo,
-  input logic [           5:0] i_hi,
+    // Word under test, in the cycle its occupancy data arrives
+    input logic                  i_valid,
+    input logic [          63:0] i_word,
+    input logic [OCC_ADDR_W-1:0] i_addr,
+    input logic                  i_first,
+    input logic                  i_last,
+    input logic [           6:0] i_lo,
+    input logic [           5:0] i_hi,
 
-  // Run length as the largest power of two below it plus the rest
-  input logic [2:0] i_pow,
-  input logic [4:0] i_rest,
+    // Run length as the largest power of two below it plus the rest
+    input logic [2:0] i_pow,
+    input logic [4:0] i_rest,
 
-  // Earliest run end in the word, three cycles later
-  output logic                  o_valid,
-  output logic                  o_found,
-  output logic                  o_last,
-  output logic [OCC_ADDR_W-1:0] o_addr,
-  output logic [           5:0] o_pos
+    // Earliest run end in the word, three cycles later
+    output logic                  o_valid,
+    output logic                  o_found,
+    output logic                  o_last,
+    output logic [OCC_ADDR_W-1:0] o_addr,
+    output logic [           5:0] o_pos
 );
 
   localparam int unsigned SPAN_LO = 33;

@@ -8,71 +8,71 @@ module sag_alloc_seq
     parameter int unsigned IDX_W   = $clog2(STREAMS),
     parameter int unsigned REC_W   = IDX_W + INST_W
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the timing fields of the configuration are used
-  input cfg_t i_ccfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the timing fields of the configuration are used
+    input cfg_t i_ccfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Occupancy clear
-  input  logic i_clear_start,
-  output logic o_clear_done,
+    // Occupancy clear
+    input  logic i_clear_start,
+    output logic o_clear_done,
 
-  // Placement
-  input  logic              i_place_start,
-  input  mode_e             i_place_mode,
-  input  logic  [IDX_W-1:0] i_place_index,
-  output logic              o_place_done,
-  output logic              o_place_fail,
-  output logic  [IDX_W-1:0] o_place_fail_index,
+    // Placement
+    input  logic              i_place_start,
+    input  mode_e             i_place_mode,
+    input  logic  [IDX_W-1:0] i_place_index,
+    output logic              o_place_done,
+    output logic              o_place_fail,
+    output logic  [IDX_W-1:0] o_place_fail_index,
 
-  // Commit outcome
-  input  logic i_accept,
-  input  logic i_revert,
-  output logic o_revert_done,
-  input  logic i_cancel,
-  input  logic i_swapped,
+    // Commit outcome
+    input  logic i_accept,
+    input  logic i_revert,
+    output logic o_revert_done,
+    input  logic i_cancel,
+    input  logic i_swapped,
 
-  // Sorted order
-  output logic              o_sort_rd_en,
-  output logic [ IDX_W-1:0] o_sort_rd_pos,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the stream index of a sorted item and the placement fields of a
-  // descriptor are used
-  input  logic [ITEM_W-1:0] i_sort_rd_item,
-  input  logic [   IDX_W:0] i_sort_count,
+    // Sorted order
+    output logic              o_sort_rd_en,
+    output logic [ IDX_W-1:0] o_sort_rd_pos,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the stream index of a sorted item and the placement fields of a
+    // descriptor are used
+    input  logic [ITEM_W-1:0] i_sort_rd_item,
+    input  logic [   IDX_W:0] i_sort_count,
 
-  // Descriptor read port
-  output logic              o_desc_en,
-  output logic  [IDX_W-1:0] o_desc_idx,
-  input  desc_t             i_desc_data,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Descriptor read port
+    output logic              o_desc_en,
+    output logic  [IDX_W-1:0] o_desc_idx,
+    input  desc_t             i_desc_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lane commands
-  output logic [     PORTS-1:0] o_lane_sel,
-  output logic                  o_clear,
-  output logic                  o_search,
-  output logic                  o_place,
-  output logic                  o_rollback,
-  output logic                  o_walk,
-  output logic                  o_align,
-  output logic                  o_log_reset,
-  output logic [OCC_ADDR_W-1:0] o_word,
-  output logic [           7:0] o_lo,
-  output logic [          17:0] o_hi,
-  output logic [       L_W-1:0] o_len,
-  output logic [           2:0] o_pow,
-  output logic [           4:0] o_rest,
-  output logic [     REC_W-1:0] o_rec_addr,
-  output logic                  o_set,
-  input  logic [     PORTS-1:0] i_lane_busy,
-  input  logic [     PORTS-1:0] i_lane_found,
+    // Lane commands
+    output logic [     PORTS-1:0] o_lane_sel,
+    output logic                  o_clear,
+    output logic                  o_search,
+    output logic                  o_place,
+    output logic                  o_rollback,
+    output logic                  o_walk,
+    output logic                  o_align,
+    output logic                  o_log_reset,
+    output logic [OCC_ADDR_W-1:0] o_word,
+    output logic [           7:0] o_lo,
+    output logic [          17:0] o_hi,
+    output logic [       L_W-1:0] o_len,
+    output logic [           2:0] o_pow,
+    output logic [           4:0] o_rest,
+    output logic [     REC_W-1:0] o_rec_addr,
+    output logic                  o_set,
+    input  logic [     PORTS-1:0] i_lane_busy,
+    input  logic [     PORTS-1:0] i_lane_found,
 
-  // Placement state
-  output logic [STREAMS-1:0] o_placed,
-  output logic [STREAMS-1:0] o_unplaced,
-  output logic               o_stale
+    // Placement state
+    output logic [STREAMS-1:0] o_placed,
+    output logic [STREAMS-1:0] o_unplaced,
+    output logic               o_stale
 );
 
   localparam int unsigned META_W = 24;
@@ -196,15 +196,15 @@ module sag_alloc_seq
   logic                        stream_ok_r;
 
   sag_ram_sp #(
-    .DEPTH(STREAMS),
-    .WIDTH(META_W)
+      .DEPTH(STREAMS),
+      .WIDTH(META_W)
   ) u_meta (
-    .i_clk  (i_clk),
-    .i_en   (meta_en),
-    .i_we   (meta_we),
-    .i_addr (stream_r),
-    .i_wdata(meta_wdata),
-    .o_rdata(meta_rword)
+      .i_clk  (i_clk),
+      .i_en   (meta_en),
+      .i_we   (meta_we),
+      .i_addr (stream_r),
+      .i_wdata(meta_wdata),
+      .o_rdata(meta_rword)
   );
 
   assign meta_rdata = meta_t'(meta_rword);

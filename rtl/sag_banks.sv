@@ -3,66 +3,66 @@
 module sag_banks
   import sag_pkg::*;
 #(
-  parameter int unsigned PORTS = 8,
-  parameter int unsigned STREAMS = 256,
-  parameter int unsigned IDX_W = $clog2(STREAMS),
-  parameter int unsigned REC_W = IDX_W + INST_W
+    parameter int unsigned PORTS   = 8,
+    parameter int unsigned STREAMS = 256,
+    parameter int unsigned IDX_W   = $clog2(STREAMS),
+    parameter int unsigned REC_W   = IDX_W + INST_W
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Bank swap in the output cycle of the boundary
-  input  logic                                 i_swap,
-  output logic                                 o_bank,
+    // Bank swap in the output cycle of the boundary
+    input  logic i_swap,
+    output logic o_bank,
 
-  // Shadow GCL write and list length from the compiler
-  input  logic [PORTS-1:0]                     i_gcl_we,
-  input  logic [PORTS-1:0][GCL_ADDR_W-1:0]     i_gcl_addr,
-  input  gcl_entry_t [PORTS-1:0]               i_gcl_wdata,
-  input  logic                                 i_count_valid,
-  input  logic [PORTS-1:0][GCL_CNT_W-1:0]      i_count,
-  output logic [PORTS-1:0][GCL_CNT_W-1:0]      o_shadow_count,
-  output logic [PORTS-1:0][GCL_CNT_W-1:0]      o_active_count,
+    // Shadow GCL write and list length from the compiler
+    input  logic       [PORTS-1:0]                 i_gcl_we,
+    input  logic       [PORTS-1:0][GCL_ADDR_W-1:0] i_gcl_addr,
+    input  gcl_entry_t [PORTS-1:0]                 i_gcl_wdata,
+    input  logic                                   i_count_valid,
+    input  logic       [PORTS-1:0][ GCL_CNT_W-1:0] i_count,
+    output logic       [PORTS-1:0][ GCL_CNT_W-1:0] o_shadow_count,
+    output logic       [PORTS-1:0][ GCL_CNT_W-1:0] o_active_count,
 
-  // Executor reads of the active and of the new list, one cycle latency
-  input  logic [PORTS-1:0]                     i_ex_act_en,
-  input  logic [PORTS-1:0][GCL_ADDR_W-1:0]     i_ex_act_addr,
-  output gcl_entry_t [PORTS-1:0]               o_ex_act_data,
-  input  logic [PORTS-1:0]                     i_ex_new_en,
-  input  logic [PORTS-1:0][GCL_ADDR_W-1:0]     i_ex_new_addr,
-  output gcl_entry_t [PORTS-1:0]               o_ex_new_data,
+    // Executor reads of the active and of the new list, one cycle latency
+    input  logic       [PORTS-1:0]                 i_ex_act_en,
+    input  logic       [PORTS-1:0][GCL_ADDR_W-1:0] i_ex_act_addr,
+    output gcl_entry_t [PORTS-1:0]                 o_ex_act_data,
+    input  logic       [PORTS-1:0]                 i_ex_new_en,
+    input  logic       [PORTS-1:0][GCL_ADDR_W-1:0] i_ex_new_addr,
+    output gcl_entry_t [PORTS-1:0]                 o_ex_new_data,
 
-  // Shadow placement records of the allocator
-  input  logic [PORTS-1:0]                     i_rec_en,
-  input  logic [PORTS-1:0]                     i_rec_we,
-  input  logic [PORTS-1:0][REC_W-1:0]          i_rec_addr,
-  input  logic [PORTS-1:0][SLOT_W-1:0]         i_rec_wdata,
-  output logic [PORTS-1:0][SLOT_W-1:0]         o_rec_rdata,
+    // Shadow placement records of the allocator
+    input  logic [PORTS-1:0]             i_rec_en,
+    input  logic [PORTS-1:0]             i_rec_we,
+    input  logic [PORTS-1:0][ REC_W-1:0] i_rec_addr,
+    input  logic [PORTS-1:0][SLOT_W-1:0] i_rec_wdata,
+    output logic [PORTS-1:0][SLOT_W-1:0] o_rec_rdata,
 
-  // Active placement records, the filter first and then the allocator
-  input  logic [PORTS-1:0]                     i_flt_rec_en,
-  input  logic [PORTS-1:0][REC_W-1:0]          i_flt_rec_addr,
-  output logic [PORTS-1:0][SLOT_W-1:0]         o_flt_rec_rdata,
-  input  logic [PORTS-1:0]                     i_alc_rec_en,
-  input  logic [PORTS-1:0][REC_W-1:0]          i_alc_rec_addr,
-  output logic [PORTS-1:0]                     o_alc_rec_gnt,
-  output logic [PORTS-1:0][SLOT_W-1:0]         o_alc_rec_rdata,
+    // Active placement records, the filter first and then the allocator
+    input  logic [PORTS-1:0]             i_flt_rec_en,
+    input  logic [PORTS-1:0][ REC_W-1:0] i_flt_rec_addr,
+    output logic [PORTS-1:0][SLOT_W-1:0] o_flt_rec_rdata,
+    input  logic [PORTS-1:0]             i_alc_rec_en,
+    input  logic [PORTS-1:0][ REC_W-1:0] i_alc_rec_addr,
+    output logic [PORTS-1:0]             o_alc_rec_gnt,
+    output logic [PORTS-1:0][SLOT_W-1:0] o_alc_rec_rdata,
 
-  // Filter table
-  input  logic                                 i_ft_we,
-  input  logic [IDX_W-1:0]                     i_ft_addr,
-  input  ft_entry_t                            i_ft_wdata,
-  input  logic                                 i_flt_ft_en,
-  input  logic [IDX_W-1:0]                     i_flt_ft_addr,
-  output ft_entry_t                            o_flt_ft_data,
+    // Filter table
+    input  logic                  i_ft_we,
+    input  logic      [IDX_W-1:0] i_ft_addr,
+    input  ft_entry_t             i_ft_wdata,
+    input  logic                  i_flt_ft_en,
+    input  logic      [IDX_W-1:0] i_flt_ft_addr,
+    output ft_entry_t             o_flt_ft_data,
 
-  // Read-back of the shadow banks, targets 0 to 2
-  input  logic                                 i_rb_req,
-  input  rb_target_e                           i_rb_target,
-  input  logic [2:0]                           i_rb_port,
-  input  logic [11:0]                          i_rb_index,
-  output logic                                 o_rb_ack,
-  output logic [63:0]                          o_rb_data
+    // Read-back of the shadow banks, targets 0 to 2
+    input  logic              i_rb_req,
+    input  rb_target_e        i_rb_target,
+    input  logic       [ 2:0] i_rb_port,
+    input  logic       [11:0] i_rb_index,
+    output logic              o_rb_ack,
+    output logic       [63:0] o_rb_data
 );
 
   localparam int unsigned REC_DEPTH = STREAMS * MAX_INST;
@@ -74,28 +74,28 @@ module sag_banks
     RB_ACK
   } rb_state_e;
 
-  logic                                bank_r;
-  logic                                bank_q;
-  logic [PORTS-1:0][GCL_CNT_W-1:0]     shadow_count_r;
-  logic [PORTS-1:0][GCL_CNT_W-1:0]     active_count_r;
+  logic                                              bank_r;
+  logic                                              bank_q;
+  logic       [PORTS-1:0][GCL_CNT_W-1:0]             shadow_count_r;
+  logic       [PORTS-1:0][GCL_CNT_W-1:0]             active_count_r;
 
   // Read-back
-  rb_state_e                           rb_state_r;
-  rb_target_e                          rb_target_r;
-  logic [2:0]                          rb_port_r;
-  logic                                rb_grant;
-  logic                                rb_port_ok;
-  logic [PORTS-1:0]                    rb_gcl_rd;
-  logic [PORTS-1:0]                    rb_rec_rd;
-  logic                                rb_ft_rd;
-  logic [63:0]                         rb_read_data;
-  logic                                rb_ack_r;
-  logic [63:0]                         rb_data_r;
+  rb_state_e                                         rb_state_r;
+  rb_target_e                                        rb_target_r;
+  logic       [      2:0]                            rb_port_r;
+  logic                                              rb_grant;
+  logic                                              rb_port_ok;
+  logic       [PORTS-1:0]                            rb_gcl_rd;
+  logic       [PORTS-1:0]                            rb_rec_rd;
+  logic                                              rb_ft_rd;
+  logic       [     63:0]                            rb_read_data;
+  logic                                              rb_ack_r;
+  logic       [     63:0]                            rb_data_r;
 
   // RAM outputs, per bank
-  gcl_entry_t [PORTS-1:0][1:0]         gcl_rdata;
-  logic [PORTS-1:0][1:0][SLOT_W-1:0]   rec_rdata;
-  ft_entry_t [1:0]                     ft_rdata;
+  gcl_entry_t [PORTS-1:0][          1:0]             gcl_rdata;
+  logic       [PORTS-1:0][          1:0][SLOT_W-1:0] rec_rdata;
+  ft_entry_t  [      1:0]                            ft_rdata;
 
   // Swap the bank select and the list lengths
   always_ff @(posedge i_clk) begin
@@ -129,7 +129,7 @@ module sag_banks
       logic [GCL_ADDR_W-1:0] gcl_addr;
       logic                  rec_en;
       logic                  rec_we;
-      logic [REC_W-1:0]      rec_addr;
+      logic [     REC_W-1:0] rec_addr;
 
       assign shadow = bank_r != 1'(b);
 
@@ -153,15 +153,15 @@ module sag_banks
       end
 
       sag_ram_sp #(
-        .DEPTH (GCL_DEPTH),
-        .WIDTH (ITEM_W)
+          .DEPTH(GCL_DEPTH),
+          .WIDTH(ITEM_W)
       ) u_gcl (
-        .i_clk   (i_clk),
-        .i_en    (gcl_en),
-        .i_we    (gcl_we),
-        .i_addr  (gcl_addr),
-        .i_wdata (i_gcl_wdata[p]),
-        .o_rdata (gcl_rdata[p][b])
+          .i_clk  (i_clk),
+          .i_en   (gcl_en),
+          .i_we   (gcl_we),
+          .i_addr (gcl_addr),
+          .i_wdata(i_gcl_wdata[p]),
+          .o_rdata(gcl_rdata[p][b])
       );
 
       // Serve the allocator before read-back on shadow records and the filter before align reads
@@ -178,15 +178,15 @@ module sag_banks
       end
 
       sag_ram_sp #(
-        .DEPTH (REC_DEPTH),
-        .WIDTH (SLOT_W)
+          .DEPTH(REC_DEPTH),
+          .WIDTH(SLOT_W)
       ) u_rec (
-        .i_clk   (i_clk),
-        .i_en    (rec_en),
-        .i_we    (rec_we),
-        .i_addr  (rec_addr),
-        .i_wdata (i_rec_wdata[p]),
-        .o_rdata (rec_rdata[p][b])
+          .i_clk  (i_clk),
+          .i_en   (rec_en),
+          .i_we   (rec_we),
+          .i_addr (rec_addr),
+          .i_wdata(i_rec_wdata[p]),
+          .o_rdata(rec_rdata[p][b])
       );
     end
 
@@ -221,15 +221,15 @@ module sag_banks
     end
 
     sag_ram_sp #(
-      .DEPTH (STREAMS),
-      .WIDTH (ITEM_W)
+        .DEPTH(STREAMS),
+        .WIDTH(ITEM_W)
     ) u_ft (
-      .i_clk   (i_clk),
-      .i_en    (ft_en),
-      .i_we    (ft_we),
-      .i_addr  (ft_addr),
-      .i_wdata (i_ft_wdata),
-      .o_rdata (ft_rdata[b])
+        .i_clk  (i_clk),
+        .i_en   (ft_en),
+        .i_we   (ft_we),
+        .i_addr (ft_addr),
+        .i_wdata(i_ft_wdata),
+        .o_rdata(ft_rdata[b])
     );
   end
 
@@ -242,7 +242,7 @@ module sag_banks
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Wait for a free cycle on the shadow RAM of the read-back
-  assign rb_port_ok = 32'(i_rb_port) < PORTS;
+  assign rb_port_ok   = 32'(i_rb_port) < PORTS;
 
   always_comb begin
     rb_grant  = 1'b0;
@@ -324,28 +324,29 @@ module sag_banks
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < PORTS; p++) begin : g_assert
-    a_gcl_one_user : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_gcl_we[p] && i_ex_new_en[p]));
-    a_rec_write_enabled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_we[p] |-> i_rec_en[p]);
-    a_rb_gcl_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_gcl_one_user :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_gcl_we[p] && i_ex_new_en[p]));
+    a_rec_write_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_we[p] |-> i_rec_en[p]);
+    a_rb_gcl_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rb_gcl_rd[p] |-> !i_gcl_we[p] && !i_ex_new_en[p]);
-    a_rb_rec_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rb_rec_rd[p] |-> !i_rec_en[p]);
+    a_rb_rec_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_rec_rd[p] |-> !i_rec_en[p]);
   end
 
-  a_rb_ft_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rb_ft_rd |-> !i_ft_we);
-  a_swap_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap |-> !(|i_gcl_we) && !i_ft_we);
-  a_swap_no_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap |-> !i_count_valid);
-  a_ack_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rb_ack |-> i_rb_req);
-  a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rb_req && !o_rb_ack |=> i_rb_req);
-  a_ack_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rb_ack |=> !o_rb_ack);
+  a_rb_ft_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ft_rd |-> !i_ft_we);
+  a_swap_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !(|i_gcl_we) && !i_ft_we);
+  a_swap_no_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !i_count_valid);
+  a_ack_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_ack |-> i_rb_req);
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_req && !o_rb_ack |=> i_rb_req);
+  a_ack_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_ack |=> !o_rb_ack);
 `endif
 
 endmodule

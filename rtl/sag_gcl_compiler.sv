@@ -3,38 +3,38 @@
 module sag_gcl_compiler
   import sag_pkg::*;
 #(
-  parameter int unsigned PORTS = 8,
-  parameter int unsigned STREAMS = 256,
-  parameter int unsigned IDX_W = $clog2(STREAMS)
+    parameter int unsigned PORTS   = 8,
+    parameter int unsigned STREAMS = 256,
+    parameter int unsigned IDX_W   = $clog2(STREAMS)
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  cfg_t                                 i_ccfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_ccfg,
 
-  input  logic                                 i_start,
-  output logic                                 o_done,
-  output logic                                 o_overflow,
-  output logic [2:0]                           o_overflow_port,
-  output logic [PORTS-1:0][GCL_CNT_W-1:0]      o_entry_count,
+    input  logic                            i_start,
+    output logic                            o_done,
+    output logic                            o_overflow,
+    output logic [      2:0]                o_overflow_port,
+    output logic [PORTS-1:0][GCL_CNT_W-1:0] o_entry_count,
 
-  // Occupancy read port, one cycle latency
-  output logic [PORTS-1:0]                     o_occ_en,
-  output logic [PORTS-1:0][OCC_ADDR_W-1:0]     o_occ_addr,
-  input  logic [PORTS-1:0][63:0]               i_occ_data,
+    // Occupancy read port, one cycle latency
+    output logic [PORTS-1:0]                 o_occ_en,
+    output logic [PORTS-1:0][OCC_ADDR_W-1:0] o_occ_addr,
+    input  logic [PORTS-1:0][          63:0] i_occ_data,
 
-  // Shadow GCL write port
-  output logic [PORTS-1:0]                     o_gcl_we,
-  output logic [PORTS-1:0][GCL_ADDR_W-1:0]     o_gcl_addr,
-  output gcl_entry_t [PORTS-1:0]               o_gcl_wdata,
+    // Shadow GCL write port
+    output logic       [PORTS-1:0]                 o_gcl_we,
+    output logic       [PORTS-1:0][GCL_ADDR_W-1:0] o_gcl_addr,
+    output gcl_entry_t [PORTS-1:0]                 o_gcl_wdata,
 
-  // Filter table writer
-  output logic                                 o_desc_en,
-  output logic [IDX_W-1:0]                     o_desc_idx,
-  input  desc_t                                i_desc_data,
-  input  logic [STREAMS-1:0]                   i_placed,
-  output logic                                 o_ft_we,
-  output logic [IDX_W-1:0]                     o_ft_addr,
-  output ft_entry_t                            o_ft_wdata
+    // Filter table writer
+    output logic                    o_desc_en,
+    output logic      [  IDX_W-1:0] o_desc_idx,
+    input  desc_t                   i_desc_data,
+    input  logic      [STREAMS-1:0] i_placed,
+    output logic                    o_ft_we,
+    output logic      [  IDX_W-1:0] o_ft_addr,
+    output ft_entry_t               o_ft_wdata
 );
 
   typedef enum logic [1:0] {
@@ -43,49 +43,49 @@ module sag_gcl_compiler
     C_DONE
   } comp_e;
 
-  comp_e                            state_r;
-  logic [PORTS-1:0]                 lane_busy;
-  logic [PORTS-1:0]                 lane_overflow;
-  logic [PORTS-1:0][GCL_CNT_W-1:0]  lane_count;
-  logic                             done_r;
-  logic                             overflow_r;
-  logic [2:0]                       overflow_port_r;
-  logic [PORTS-1:0][GCL_CNT_W-1:0]  count_r;
-  logic [2:0]                       first_overflow;
+  comp_e                                state_r;
+  logic      [PORTS-1:0]                lane_busy;
+  logic      [PORTS-1:0]                lane_overflow;
+  logic      [PORTS-1:0][GCL_CNT_W-1:0] lane_count;
+  logic                                 done_r;
+  logic                                 overflow_r;
+  logic      [      2:0]                overflow_port_r;
+  logic      [PORTS-1:0][GCL_CNT_W-1:0] count_r;
+  logic      [      2:0]                first_overflow;
 
   // Filter table writer
-  logic                             ft_run_r;
-  logic [IDX_W-1:0]                 ft_idx_r;
-  logic                             ft_rd_r;
-  logic [IDX_W-1:0]                 ft_rd_idx_r;
-  logic                             ft_we_r;
-  logic [IDX_W-1:0]                 ft_addr_r;
-  ft_entry_t                        ft_wdata_r;
-  logic                             ft_busy;
+  logic                                 ft_run_r;
+  logic      [IDX_W-1:0]                ft_idx_r;
+  logic                                 ft_rd_r;
+  logic      [IDX_W-1:0]                ft_rd_idx_r;
+  logic                                 ft_we_r;
+  logic      [IDX_W-1:0]                ft_addr_r;
+  ft_entry_t                            ft_wdata_r;
+  logic                                 ft_busy;
 
   // Tie off the configuration and descriptor fields that are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
+  logic                                 unused_inputs;
   assign unused_inputs = ^{i_ccfg, i_desc_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Compile every port in its own lane
   for (genvar p = 0; p < PORTS; p++) begin : g_lane
     sag_gcl_lane u_lane (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_start        (i_start),
-      .i_sched        (i_ccfg.port_cfg[p].sched),
-      .i_hold_advance (i_ccfg.hold_advance),
-      .o_busy         (lane_busy[p]),
-      .o_overflow     (lane_overflow[p]),
-      .o_count        (lane_count[p]),
-      .o_occ_en       (o_occ_en[p]),
-      .o_occ_addr     (o_occ_addr[p]),
-      .i_occ_data     (i_occ_data[p]),
-      .o_gcl_we       (o_gcl_we[p]),
-      .o_gcl_addr     (o_gcl_addr[p]),
-      .o_gcl_wdata    (o_gcl_wdata[p])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (i_start),
+        .i_sched       (i_ccfg.port_cfg[p].sched),
+        .i_hold_advance(i_ccfg.hold_advance),
+        .o_busy        (lane_busy[p]),
+        .o_overflow    (lane_overflow[p]),
+        .o_count       (lane_count[p]),
+        .o_occ_en      (o_occ_en[p]),
+        .o_occ_addr    (o_occ_addr[p]),
+        .i_occ_data    (i_occ_data[p]),
+        .o_gcl_we      (o_gcl_we[p]),
+        .o_gcl_addr    (o_gcl_addr[p]),
+        .o_gcl_wdata   (o_gcl_wdata[p])
     );
   end
 
@@ -197,19 +197,21 @@ module sag_gcl_compiler
     end
   end
 
-  a_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> run_cycles_r <= 11'(BUDGET));
-  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> run_cycles_r <= 11'(BUDGET));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> state_r == C_IDLE && !ft_busy);
-  a_done_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |=> !o_done);
-  a_desc_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_desc_en |-> state_r == C_RUN);
-  a_ft_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ft_we |-> state_r == C_RUN);
-  a_gcl_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|o_gcl_we) |-> state_r == C_RUN);
-  a_overflow_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_desc_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_en |-> state_r == C_RUN);
+  a_ft_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ft_we |-> state_r == C_RUN);
+  a_gcl_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_gcl_we) |-> state_r == C_RUN);
+  a_overflow_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done && o_overflow |-> 32'(o_overflow_port) < PORTS);
 `endif
 

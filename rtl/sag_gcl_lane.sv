@@ -3,23 +3,23 @@
 module sag_gcl_lane
   import sag_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                   i_start,
-  input  logic [7:0]             i_sched,
-  input  logic [15:0]            i_hold_advance,
-  output logic                   o_busy,
-  output logic                   o_overflow,
-  output logic [GCL_CNT_W-1:0]   o_count,
+    input  logic                 i_start,
+    input  logic [          7:0] i_sched,
+    input  logic [         15:0] i_hold_advance,
+    output logic                 o_busy,
+    output logic                 o_overflow,
+    output logic [GCL_CNT_W-1:0] o_count,
 
-  output logic                   o_occ_en,
-  output logic [OCC_ADDR_W-1:0]  o_occ_addr,
-  input  logic [63:0]            i_occ_data,
+    output logic                  o_occ_en,
+    output logic [OCC_ADDR_W-1:0] o_occ_addr,
+    input  logic [          63:0] i_occ_data,
 
-  output logic                   o_gcl_we,
-  output logic [GCL_ADDR_W-1:0]  o_gcl_addr,
-  output gcl_entry_t             o_gcl_wdata
+    output logic                        o_gcl_we,
+    output logic       [GCL_ADDR_W-1:0] o_gcl_addr,
+    output gcl_entry_t                  o_gcl_wdata
 );
 
   localparam int unsigned FIFO_DEPTH = 3;
@@ -46,96 +46,96 @@ module sag_gcl_lane
   } build_e;
 
   // Configuration latched at start
-  logic [7:0]  sched_r;
-  logic [15:0] hold_adv_r;
+  logic       [           7:0] sched_r;
+  logic       [          15:0] hold_adv_r;
 
   // Occupancy reads
-  logic [OCC_ADDR_W:0]   rd_word_r;
-  logic                  rd_pend_r;
-  logic                  rd_issue;
-  logic [1:0]            fifo_cnt_r;
-  logic [1:0]            fifo_wr_r;
-  logic [1:0]            fifo_rd_r;
-  logic [63:0]           fifo_r [FIFO_SLOTS];
-  logic                  fifo_pop;
-  logic [63:0]           fifo_head;
+  logic       [  OCC_ADDR_W:0] rd_word_r;
+  logic                        rd_pend_r;
+  logic                        rd_issue;
+  logic       [           1:0] fifo_cnt_r;
+  logic       [           1:0] fifo_wr_r;
+  logic       [           1:0] fifo_rd_r;
+  logic       [          63:0] fifo_r       [FIFO_SLOTS];
+  logic                        fifo_pop;
+  logic       [          63:0] fifo_head;
 
   // Scanner
-  logic                  scan_run_r;
-  logic [OCC_ADDR_W:0]   load_word_r;
-  logic                  word_valid_r;
-  logic [OCC_ADDR_W-1:0] word_idx_r;
-  logic [63:0]           word_r;
-  logic [63:0]           change_r;
-  logic                  prev_bit_r;
-  logic [63:0]           low_onehot;
-  logic [63:0]           change_rest;
-  logic                  change_more;
-  logic [5:0]            low_idx;
-  logic                  low_level;
-  logic                  advance;
-  logic                  emit;
-  logic                  scan_end;
-  logic [63:0]           load_change;
-  logic [GCL_CNT_W-1:0]  event_cnt_r;
-  logic                  overflow_r;
+  logic                        scan_run_r;
+  logic       [  OCC_ADDR_W:0] load_word_r;
+  logic                        word_valid_r;
+  logic       [OCC_ADDR_W-1:0] word_idx_r;
+  logic       [          63:0] word_r;
+  logic       [          63:0] change_r;
+  logic                        prev_bit_r;
+  logic       [          63:0] low_onehot;
+  logic       [          63:0] change_rest;
+  logic                        change_more;
+  logic       [           5:0] low_idx;
+  logic                        low_level;
+  logic                        advance;
+  logic                        emit;
+  logic                        scan_end;
+  logic       [          63:0] load_change;
+  logic       [ GCL_CNT_W-1:0] event_cnt_r;
+  logic                        overflow_r;
 
   // Events to the builder
-  logic                  ev_valid_r;
-  logic                  ev_final_r;
-  logic [SLOT_W-1:0]     ev_slot_r;
-  logic                  ev_level_r;
+  logic                        ev_valid_r;
+  logic                        ev_final_r;
+  logic       [    SLOT_W-1:0] ev_slot_r;
+  logic                        ev_level_r;
 
   // Segment builder
-  build_e                build_r;
-  logic [SLOT_W-1:0]     seg_start_r;
-  logic                  seg_occ_r;
-  logic [GCL_CNT_W-1:0]  seg_idx_r;
-  logic                  seg0_free_r;
-  logic [SLOT_W-1:0]     y1_r;
-  logic [USLOT_W-1:0]    x_last_r;
-  logic [GCL_CNT_W-1:0]  count_r;
+  build_e                      build_r;
+  logic       [    SLOT_W-1:0] seg_start_r;
+  logic                        seg_occ_r;
+  logic       [ GCL_CNT_W-1:0] seg_idx_r;
+  logic                        seg0_free_r;
+  logic       [    SLOT_W-1:0] y1_r;
+  logic       [   USLOT_W-1:0] x_last_r;
+  logic       [ GCL_CNT_W-1:0] count_r;
 
   // Entry pipeline, stage 1
-  logic                  p1_valid_r;
-  kind_e                 p1_kind_r;
-  logic [GCL_ADDR_W-1:0] p1_idx_r;
-  logic [SLOT_W-1:0]     p1_start_r;
-  logic [USLOT_W-1:0]    p1_su_r;
-  logic [USLOT_W-1:0]    p1_eu_r;
-  logic [USLOT_W-1:0]    p1_x_r;
-  logic [USLOT_W-1:0]    p1_y_r;
+  logic                        p1_valid_r;
+  kind_e                       p1_kind_r;
+  logic       [GCL_ADDR_W-1:0] p1_idx_r;
+  logic       [    SLOT_W-1:0] p1_start_r;
+  logic       [   USLOT_W-1:0] p1_su_r;
+  logic       [   USLOT_W-1:0] p1_eu_r;
+  logic       [   USLOT_W-1:0] p1_x_r;
+  logic       [   USLOT_W-1:0] p1_y_r;
 
   // Entry pipeline, stage 2
-  logic                  p2_valid_r;
-  kind_e                 p2_kind_r;
-  logic [GCL_ADDR_W-1:0] p2_idx_r;
-  logic [SLOT_W-1:0]     p2_start_r;
-  logic [USLOT_W-1:0]    p2_su_r;
-  logic [USLOT_W-1:0]    p2_eu_r;
-  logic [USLOT_W-1:0]    p2_eu_m1_r;
-  logic [USLOT_W-1:0]    p2_gap_r;
-  logic [UNS_W-1:0]      p2_rise_r;
+  logic                        p2_valid_r;
+  kind_e                       p2_kind_r;
+  logic       [GCL_ADDR_W-1:0] p2_idx_r;
+  logic       [    SLOT_W-1:0] p2_start_r;
+  logic       [   USLOT_W-1:0] p2_su_r;
+  logic       [   USLOT_W-1:0] p2_eu_r;
+  logic       [   USLOT_W-1:0] p2_eu_m1_r;
+  logic       [   USLOT_W-1:0] p2_gap_r;
+  logic       [     UNS_W-1:0] p2_rise_r;
 
   // Entry pipeline, stage 3
-  logic                  p3_valid_r;
-  kind_e                 p3_kind_r;
-  logic [GCL_ADDR_W-1:0] p3_idx_r;
-  logic [SLOT_W-1:0]     p3_start_r;
-  logic [USLOT_W-1:0]    p3_su_r;
-  logic                  p3_short_r;
-  logic                  p3_before_r;
-  logic                  p3_after_r;
-  logic [UNS_W-1:0]      p3_rise_r;
-  logic [UNS_W-1:0]      last_rise;
-  logic                  early;
+  logic                        p3_valid_r;
+  kind_e                       p3_kind_r;
+  logic       [GCL_ADDR_W-1:0] p3_idx_r;
+  logic       [    SLOT_W-1:0] p3_start_r;
+  logic       [   USLOT_W-1:0] p3_su_r;
+  logic                        p3_short_r;
+  logic                        p3_before_r;
+  logic                        p3_after_r;
+  logic       [     UNS_W-1:0] p3_rise_r;
+  logic       [     UNS_W-1:0] last_rise;
+  logic                        early;
 
   // Write port
-  logic                  we_r;
-  logic [GCL_ADDR_W-1:0] waddr_r;
-  gcl_entry_t            wdata_r;
+  logic                        we_r;
+  logic       [GCL_ADDR_W-1:0] waddr_r;
+  gcl_entry_t                  wdata_r;
 
-  logic                  busy_r;
+  logic                        busy_r;
 
   // Latch the lane configuration
   always_ff @(posedge i_clk) begin
@@ -148,7 +148,7 @@ module sag_gcl_lane
   // Issue reads while the word FIFO has room for the reply
   assign rd_issue   = busy_r && !overflow_r && (rd_word_r != END_WORD)
                     && ({1'b0, fifo_cnt_r} + {2'b00, rd_pend_r} < 3'(FIFO_DEPTH));
-  assign o_occ_en   = rd_issue;
+  assign o_occ_en = rd_issue;
   assign o_occ_addr = rd_word_r[OCC_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -228,7 +228,7 @@ module sag_gcl_lane
 
   assign emit     = scan_run_r && word_valid_r && (|change_r) && !overflow_r
                   && (event_cnt_r != MAX_EVENTS);
-  assign advance  = !word_valid_r || !change_more;
+  assign advance = !word_valid_r || !change_more;
   assign fifo_pop = scan_run_r && !overflow_r && advance && (fifo_cnt_r != '0)
                   && (load_word_r != END_WORD);
   assign scan_end = scan_run_r && !overflow_r && !word_valid_r && (load_word_r == END_WORD);
@@ -482,22 +482,25 @@ module sag_gcl_lane
   assign o_count    = count_r;
 
 `ifndef SYNTHESIS
-  a_fifo_no_overrun : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fifo_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     {1'b0, fifo_cnt_r} + {2'b00, rd_pend_r} <= 3'(FIFO_DEPTH));
-  a_pop_has_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fifo_pop |-> fifo_cnt_r != '0);
-  a_no_start_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !busy_r);
-  a_event_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pop_has_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_pop |-> fifo_cnt_r != '0);
+  a_no_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_event_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ev_valid_r |-> ev_slot_r < SLOT_W'(SLOTS));
-  a_event_or_final : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(ev_valid_r && ev_final_r));
-  a_write_in_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p1_valid_r |-> (build_r != B_IDLE));
-  a_rise_inside : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_event_or_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ev_valid_r && ev_final_r));
+  a_write_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> (build_r != B_IDLE));
+  a_rise_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (we_r && wdata_r.rise) |-> (wdata_r.rise_ns > wdata_r.start_ns) && !wdata_r.hold);
-  a_reads_stop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_occ_en |-> busy_r);
+  a_reads_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_en |-> busy_r);
 `endif
 
 endmodule

@@ -106,46 +106,46 @@ package sag_pkg;
   } rb_target_e;
 
   // Register offsets
-  localparam logic [15:0] A_ID              = 16'h0000;
-  localparam logic [15:0] A_CTRL            = 16'h0004;
-  localparam logic [15:0] A_STATUS          = 16'h0008;
-  localparam logic [15:0] A_COMMIT          = 16'h000C;
-  localparam logic [15:0] A_COMMIT_CRC      = 16'h0010;
-  localparam logic [15:0] A_CHANGE_NS       = 16'h0014;
-  localparam logic [15:0] A_CHANGE_SEC_LO   = 16'h0018;
-  localparam logic [15:0] A_CHANGE_SEC_HI   = 16'h001C;
-  localparam logic [15:0] A_LAST_GEN        = 16'h0020;
-  localparam logic [15:0] A_FAULT           = 16'h0024;
-  localparam logic [15:0] A_FAULT_CLASSES   = 16'h0028;
-  localparam logic [15:0] A_COMMIT_CYCLES   = 16'h002C;
-  localparam logic [15:0] A_IRQ_STATUS      = 16'h0030;
-  localparam logic [15:0] A_IRQ_ENABLE      = 16'h0034;
-  localparam logic [15:0] A_APB_ERR         = 16'h0038;
-  localparam logic [15:0] A_PORT_ENABLE     = 16'h0040;
-  localparam logic [15:0] A_ARRIVAL_EARLY   = 16'h0048;
-  localparam logic [15:0] A_ARRIVAL_LATE    = 16'h004C;
-  localparam logic [15:0] A_FWD_LATENCY     = 16'h0050;
-  localparam logic [15:0] A_START_GUARD     = 16'h0054;
-  localparam logic [15:0] A_HOLD_ADVANCE    = 16'h0058;
-  localparam logic [15:0] A_SWITCH_MARGIN   = 16'h005C;
-  localparam logic [15:0] A_BASE_NS         = 16'h0060;
-  localparam logic [15:0] A_NOMINAL_INC     = 16'h0064;
-  localparam logic [15:0] A_INC_RANGE       = 16'h0068;
-  localparam logic [15:0] A_HOLDOVER        = 16'h006C;
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CTRL = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_COMMIT = 16'h000C;
+  localparam logic [15:0] A_COMMIT_CRC = 16'h0010;
+  localparam logic [15:0] A_CHANGE_NS = 16'h0014;
+  localparam logic [15:0] A_CHANGE_SEC_LO = 16'h0018;
+  localparam logic [15:0] A_CHANGE_SEC_HI = 16'h001C;
+  localparam logic [15:0] A_LAST_GEN = 16'h0020;
+  localparam logic [15:0] A_FAULT = 16'h0024;
+  localparam logic [15:0] A_FAULT_CLASSES = 16'h0028;
+  localparam logic [15:0] A_COMMIT_CYCLES = 16'h002C;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0030;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
+  localparam logic [15:0] A_APB_ERR = 16'h0038;
+  localparam logic [15:0] A_PORT_ENABLE = 16'h0040;
+  localparam logic [15:0] A_ARRIVAL_EARLY = 16'h0048;
+  localparam logic [15:0] A_ARRIVAL_LATE = 16'h004C;
+  localparam logic [15:0] A_FWD_LATENCY = 16'h0050;
+  localparam logic [15:0] A_START_GUARD = 16'h0054;
+  localparam logic [15:0] A_HOLD_ADVANCE = 16'h0058;
+  localparam logic [15:0] A_SWITCH_MARGIN = 16'h005C;
+  localparam logic [15:0] A_BASE_NS = 16'h0060;
+  localparam logic [15:0] A_NOMINAL_INC = 16'h0064;
+  localparam logic [15:0] A_INC_RANGE = 16'h0068;
+  localparam logic [15:0] A_HOLDOVER = 16'h006C;
   localparam logic [15:0] A_BLOCK_THRESHOLD = 16'h0070;
-  localparam logic [15:0] A_UNBLOCK         = 16'h0074;
-  localparam logic [15:0] A_LATE_COUNT      = 16'h0078;
-  localparam logic [15:0] A_STEP_COUNT      = 16'h007C;
-  localparam logic [15:0] A_SWITCH_COUNT    = 16'h0080;
-  localparam logic [15:0] A_RB_ADDR         = 16'h0084;
-  localparam logic [15:0] A_RB_DATA         = 16'h0088;
-  localparam logic [15:0] A_PORT_CFG        = 16'h00C0;
-  localparam logic [15:0] A_LOAD_CEILING    = 16'h00E0;
-  localparam logic [15:0] A_ENTRY_COUNT     = 16'h0100;
-  localparam logic [15:0] A_OVERRUN_COUNT   = 16'h0120;
+  localparam logic [15:0] A_UNBLOCK = 16'h0074;
+  localparam logic [15:0] A_LATE_COUNT = 16'h0078;
+  localparam logic [15:0] A_STEP_COUNT = 16'h007C;
+  localparam logic [15:0] A_SWITCH_COUNT = 16'h0080;
+  localparam logic [15:0] A_RB_ADDR = 16'h0084;
+  localparam logic [15:0] A_RB_DATA = 16'h0088;
+  localparam logic [15:0] A_PORT_CFG = 16'h00C0;
+  localparam logic [15:0] A_LOAD_CEILING = 16'h00E0;
+  localparam logic [15:0] A_ENTRY_COUNT = 16'h0100;
+  localparam logic [15:0] A_OVERRUN_COUNT = 16'h0120;
   localparam logic [15:0] A_UNMATCHED_DROPS = 16'h0140;
-  localparam logic [15:0] A_UNPLACED        = 16'h0180;
-  localparam logic [15:0] A_DESC            = 16'h1000;
+  localparam logic [15:0] A_UNPLACED = 16'h0180;
+  localparam logic [15:0] A_DESC = 16'h1000;
 
   // Register reset values
   localparam logic [31:0] ID_VALUE = 32'h5341_4701;
@@ -207,22 +207,22 @@ package sag_pkg;
 
   // Configuration registers
   typedef struct packed {
-    logic                                 partial;
-    logic [PORTS_MAX-1:0]                 port_enable;
-    logic [15:0]                          arrival_early;
-    logic [15:0]                          arrival_late;
-    logic [15:0]                          fwd_latency;
-    logic [10:0]                          start_guard;
-    logic [15:0]                          hold_advance;
-    logic [POS_W-1:0]                     switch_margin;
-    logic [29:0]                          base_ns;
-    logic [31:0]                          nominal_inc;
-    logic [7:0]                           inc_min;
-    logic [7:0]                           inc_max;
-    logic [31:0]                          holdover;
-    logic [7:0]                           block_threshold;
-    port_cfg_t [PORTS_MAX-1:0]            port_cfg;
-    logic [PORTS_MAX-1:0][SLOT_W-1:0]     load_ceiling;
+    logic                             partial;
+    logic [PORTS_MAX-1:0]             port_enable;
+    logic [15:0]                      arrival_early;
+    logic [15:0]                      arrival_late;
+    logic [15:0]                      fwd_latency;
+    logic [10:0]                      start_guard;
+    logic [15:0]                      hold_advance;
+    logic [POS_W-1:0]                 switch_margin;
+    logic [29:0]                      base_ns;
+    logic [31:0]                      nominal_inc;
+    logic [7:0]                       inc_min;
+    logic [7:0]                       inc_max;
+    logic [31:0]                      holdover;
+    logic [7:0]                       block_threshold;
+    port_cfg_t [PORTS_MAX-1:0]        port_cfg;
+    logic [PORTS_MAX-1:0][SLOT_W-1:0] load_ceiling;
   } cfg_t;
 
   // PTP time
@@ -241,11 +241,11 @@ package sag_pkg;
   } flt_req_t;
 
   typedef struct packed {
-    logic                              pass;
-    logic [2:0]                        reason;
-    logic [7:0]                        egress;
-    logic [2:0]                        cls;
-    logic [PORTS_MAX-1:0][SLOT_W-1:0]  elig;
+    logic                             pass;
+    logic [2:0]                       reason;
+    logic [7:0]                       egress;
+    logic [2:0]                       cls;
+    logic [PORTS_MAX-1:0][SLOT_W-1:0] elig;
   } flt_rsp_t;
 
   // Derived stream quantities
@@ -274,8 +274,7 @@ package sag_pkg;
 
   // Earliest queue time after release, ARRIVAL_LATE + 8 * (bytes + 8) + FWD_LATENCY
   function automatic logic [17:0] queue_delay(input logic [BYTES_W-1:0] bytes,
-                                              input logic [15:0] late,
-                                              input logic [15:0] fwd);
+                                              input logic [15:0] late, input logic [15:0] fwd);
     return {2'b00, late} + {2'b00, fwd} + {4'd0, bytes, 3'b000} + 18'd64;
   endfunction
 
