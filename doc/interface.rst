@@ -804,8 +804,10 @@ Read-back
 A write to ``RB_ADDR`` reads one word and completes when ``RB_DATA`` holds it.
 GCL, filter table and record reads return the shadow bank, which after a
 switch holds the previous schedule until the next commit. Read-back never
-delays an executor or the filter, which read only the active banks; a
-read-back of a shadow GCL waits while a port executor fetches from it.
+delays an executor or the filter. A read-back of a shadow GCL waits while a
+port executor fetches from it, and a read-back of a shadow placement record
+waits while the filter reads the previous schedule's records after a switch
+(see the ingress filter section).
 
 .. list-table::
    :header-rows: 1
@@ -966,8 +968,24 @@ within the second and ``q`` the position of the SFD time ``ts``: with ``a =
 more, subtract 8,000,000 and use ``h + 1`` (modulo 125). The instance is
 ``n = floor(v / P)`` and the gate is open when ``v - n * P`` is at most
 ``ARRIVAL_EARLY + ARRIVAL_LATE``. A frame is a duplicate when the stream's
-last passed frame had the same ``(h, n)``. The early and late values are
-those latched by the commit that is active.
+last passed frame had the same ``(h, n)``.
+
+Every request is answered from one schedule, the one active in the cycle in
+which the request is accepted. Its filter table entry, the early and late
+values latched by that schedule's commit, and the placement records of its
+eligibility slots all come from that schedule. A request accepted before the
+output cycle that holds the boundary of a switch is therefore answered from
+the previous schedule, although its response appears up to 21 cycles after
+the switch, and a request accepted in that cycle or later from the new one.
+Before the first switch after reset no schedule is active, and every matched
+frame drops as ``INACTIVE``.
+
+The previous schedule's placement records stay in the shadow bank, and the
+filter reads them up to 19 cycles after the output cycle of the switch. They
+must not be written during those cycles. The design guarantees this because
+a commit is refused until the switch has happened, and the next commit writes
+no placement record before its validation pass has read all ``STREAMS``
+descriptor entries, which takes more than 19 cycles at every legal size.
 
 Reasons 3 and 5 to 7 count as violations. A wrong-port frame counts only in
 its own counter and never toward the block, so a babbler on another port

@@ -54,10 +54,6 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A filter request in flight at a switch
-     - It reads the old filter table entry but the new placement records 20
-       cycles later, so its eligibility slots can come from the new
-       schedule.
    * - A decided switch whose boundary passes during a resynchronization
      - The banks swap when the lookup starts rather than in the boundary
        cycle. Only the outputs after the recovery are checked.

@@ -89,6 +89,9 @@ reach it.
      - ``tb_top.dropout_short``, ``tb_top.dropout_long``
    * - Babbling port with full preemptable queues
      - ``tb_top.target_babble_flood``
+   * - Filter requests in every slot from 32 cycles before to 32 cycles
+       after a switch that moves every window, answered from one schedule
+     - ``tb_filter.switch``
    * - Every filter drop reason, blocking, counters
      - ``tb_top.filter_reasons``, ``tb_top.block_unblock``,
        ``tb_top.counter_readback``, ``tb_filter.reasons``

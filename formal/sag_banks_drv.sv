@@ -35,6 +35,7 @@ module sag_banks_drv;
   logic        [     PORTS-1:0][    SLOT_W-1:0] rec_wdata;
   logic        [     PORTS-1:0][    SLOT_W-1:0] rec_rdata;
   logic        [     PORTS-1:0]                 flt_rec_en;
+  logic                                         flt_rec_bank;
   logic        [     PORTS-1:0][     REC_W-1:0] flt_rec_addr;
   logic        [     PORTS-1:0][    SLOT_W-1:0] flt_rec_rdata;
   logic        [     PORTS-1:0]                 alc_rec_en;
@@ -62,6 +63,7 @@ module sag_banks_drv;
   logic        [     IDX_W-1:0]                 sym_ft;
   int unsigned                                  seed;
   int unsigned                                  swaps;
+  int unsigned                                  since_swap;
   string                                        test;
 
   // Run the clock at 1,876 ps
@@ -97,6 +99,7 @@ module sag_banks_drv;
       .i_rec_wdata    (rec_wdata),
       .o_rec_rdata    (rec_rdata),
       .i_flt_rec_en   (flt_rec_en),
+      .i_flt_rec_bank (flt_rec_bank),
       .i_flt_rec_addr (flt_rec_addr),
       .o_flt_rec_rdata(flt_rec_rdata),
       .i_alc_rec_en   (alc_rec_en),
@@ -144,6 +147,7 @@ module sag_banks_drv;
       .i_rec_wdata    (rec_wdata),
       .o_rec_rdata    (rec_rdata),
       .i_flt_rec_en   (flt_rec_en),
+      .i_flt_rec_bank (flt_rec_bank),
       .i_flt_rec_addr (flt_rec_addr),
       .o_flt_rec_rdata(flt_rec_rdata),
       .i_alc_rec_addr (alc_rec_addr),
@@ -166,6 +170,7 @@ module sag_banks_drv;
     logic swap_nxt;
     logic new_nxt;
     logic rec_nxt;
+    logic flt_bank_nxt;
     if (!rst_n) begin
       swap        <= 1'b0;
       gcl_we      <= '0;
@@ -175,15 +180,19 @@ module sag_banks_drv;
       rec_en      <= '0;
       rec_we      <= '0;
       flt_rec_en  <= '0;
+      flt_rec_bank <= 1'b0;
       alc_rec_en  <= '0;
       ft_we       <= 1'b0;
       flt_ft_en   <= 1'b0;
       rb_req      <= 1'b0;
       swaps       <= 0;
+      since_swap  <= FLT_REC_LAG;
     end else begin
       // Keep list and table writes off the swap cycle and off new-list reads
-      swap_nxt = ($urandom % 16) == 0;
+      swap_nxt = ($urandom % 32) == 0;
       swap <= swap_nxt;
+      flt_bank_nxt = ($urandom % 4) == 0 ? !(bank ^ swap) : bank ^ swap;
+      flt_rec_bank <= flt_bank_nxt;
       for (int p = 0; p < PORTS; p++) begin
         new_nxt = ($urandom % 4) == 0;
         ex_new_en[p]   <= new_nxt;
@@ -193,12 +202,13 @@ module sag_banks_drv;
         gcl_wdata[p]   <= {$urandom, $urandom};
         ex_act_en[p]   <= ($urandom % 2) == 0;
         ex_act_addr[p] <= GCL_ADDR_W'($urandom % 4);
-        rec_nxt = ($urandom % 2) == 0;
+        // Leave the records alone after a swap while the filter may read the old ones
+        rec_nxt = ($urandom % 2) == 0 && !swap && since_swap + 1 >= FLT_REC_LAG;
         rec_en[p]       <= rec_nxt;
         rec_we[p]       <= rec_nxt && ($urandom % 2) == 0;
         rec_addr[p]     <= REC_W'($urandom % 4);
         rec_wdata[p]    <= SLOT_W'($urandom);
-        flt_rec_en[p]   <= ($urandom % 3) == 0;
+        flt_rec_en[p] <= ($urandom % 3) == 0 && (flt_bank_nxt == (bank ^ swap) || !rec_nxt);
         flt_rec_addr[p] <= REC_W'($urandom % 4);
         alc_rec_en[p]   <= ($urandom % 2) == 0;
         alc_rec_addr[p] <= REC_W'($urandom % 4);
@@ -219,7 +229,10 @@ module sag_banks_drv;
         rb_req <= 1'b0;
       end
       if (swap) begin
-        swaps <= swaps + 1;
+        swaps      <= swaps + 1;
+        since_swap <= 0;
+      end else if (since_swap < FLT_REC_LAG) begin
+        since_swap <= since_swap + 1;
       end
     end
   end

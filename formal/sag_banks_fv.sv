@@ -24,6 +24,7 @@ module sag_banks_fv
     input logic       [     PORTS-1:0][     REC_W-1:0] i_rec_addr,
     input logic       [     PORTS-1:0][    SLOT_W-1:0] i_rec_wdata,
     input logic       [     PORTS-1:0]                 i_flt_rec_en,
+    input logic                                        i_flt_rec_bank,
     input logic       [     PORTS-1:0][     REC_W-1:0] i_flt_rec_addr,
     input logic       [     PORTS-1:0]                 i_alc_rec_en,
     input logic       [     PORTS-1:0][     REC_W-1:0] i_alc_rec_addr,
@@ -98,6 +99,7 @@ module sag_banks_fv
       .i_rec_wdata    (i_rec_wdata),
       .o_rec_rdata    (rec_rdata),
       .i_flt_rec_en   (i_flt_rec_en),
+      .i_flt_rec_bank (i_flt_rec_bank),
       .i_flt_rec_addr (i_flt_rec_addr),
       .o_flt_rec_rdata(flt_rec_rdata),
       .i_alc_rec_en   (i_alc_rec_en),
@@ -221,6 +223,7 @@ module sag_banks_fv
   gcl_entry_t              exp_new_r;
   logic       [SLOT_W-1:0] exp_rec_r;
   logic       [SLOT_W-1:0] exp_rec_ac_r;
+  logic       [SLOT_W-1:0] exp_flt_rec_r;
   ft_entry_t               exp_ft_r;
 
   always_ff @(posedge i_clk) begin
@@ -236,7 +239,8 @@ module sag_banks_fv
       chk_new_r <= i_ex_new_en[port_r] && i_ex_new_addr[port_r] == gcl_a_r && gcl_sh_known_r;
       chk_rec_r <= i_rec_en[port_r] && !i_rec_we[port_r] && i_rec_addr[port_r] == rec_a_r
           && rec_sh_known_r;
-      chk_flt_rec_r <= i_flt_rec_en[port_r] && i_flt_rec_addr[port_r] == rec_a_r && rec_ac_known_r;
+      chk_flt_rec_r <= i_flt_rec_en[port_r] && i_flt_rec_addr[port_r] == rec_a_r
+          && ((i_flt_rec_bank == bank) ? rec_ac_known_r : rec_sh_known_r);
       chk_alc_rec_r <= alc_rec_gnt[port_r] && i_alc_rec_addr[port_r] == rec_a_r && rec_ac_known_r;
       chk_ft_r <= i_flt_ft_en && i_flt_ft_addr == ft_a_r && ft_ac_known_r;
     end
@@ -244,6 +248,7 @@ module sag_banks_fv
     exp_new_r    <= gcl_sh_r;
     exp_rec_r    <= rec_sh_r;
     exp_rec_ac_r <= rec_ac_r;
+    exp_flt_rec_r <= (i_flt_rec_bank == bank) ? rec_ac_r : rec_sh_r;
     exp_ft_r     <= ft_ac_r;
   end
 
@@ -274,6 +279,11 @@ module sag_banks_fv
       // Write records only with the enable, as the allocator does
       assume ((i_rec_we & ~i_rec_en) == '0);
 
+      // Read the previous schedule's records only while the allocator leaves them alone
+      if (i_flt_rec_bank != bank) begin
+        assume ((i_flt_rec_en & i_rec_en) == '0);
+      end
+
       // Toggle the bank exactly in the cycle after a swap
       if (past_r) begin
         a_bank_swap : assert ((bank != bank_q) == swap_q);
@@ -300,7 +310,7 @@ module sag_banks_fv
         a_rec_data : assert (rec_rdata[port_r] == exp_rec_r);
       end
       if (chk_flt_rec_r) begin
-        a_flt_rec_data : assert (flt_rec_rdata[port_r] == exp_rec_ac_r);
+        a_flt_rec_data : assert (flt_rec_rdata[port_r] == exp_flt_rec_r);
       end
       if (chk_alc_rec_r) begin
         a_alc_rec_data : assert (alc_rec_rdata[port_r] == exp_rec_ac_r);

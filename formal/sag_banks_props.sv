@@ -31,6 +31,7 @@ module sag_banks_props
     input logic       [     PORTS-1:0][    SLOT_W-1:0] i_rec_wdata,
     input logic       [     PORTS-1:0][    SLOT_W-1:0] o_rec_rdata,
     input logic       [     PORTS-1:0]                 i_flt_rec_en,
+    input logic                                        i_flt_rec_bank,
     input logic       [     PORTS-1:0][     REC_W-1:0] i_flt_rec_addr,
     input logic       [     PORTS-1:0][    SLOT_W-1:0] o_flt_rec_rdata,
     input logic       [     PORTS-1:0][     REC_W-1:0] i_alc_rec_addr,
@@ -116,6 +117,9 @@ module sag_banks_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_gcl_we & i_ex_new_en) == '0);
   m_rec_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rec_we & ~i_rec_en) == '0);
+  m_flt_old_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flt_rec_bank != o_bank |-> (i_flt_rec_en & i_rec_en) == '0);
 
   // Toggle the bank exactly in the cycle after a swap
   p_bank_swap :
@@ -169,9 +173,17 @@ module sag_banks_props
   ));
   p_flt_rec_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flt_rec_en[i_sym_port] && i_flt_rec_addr[i_sym_port] == i_sym_rec && rec_ac_known_r
+    i_flt_rec_en[i_sym_port] && i_flt_rec_addr[i_sym_port] == i_sym_rec
+      && i_flt_rec_bank == o_bank && rec_ac_known_r
       |=> o_flt_rec_rdata[i_sym_port] == $past(
       rec_ac_r
+  ));
+  p_flt_old_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flt_rec_en[i_sym_port] && i_flt_rec_addr[i_sym_port] == i_sym_rec
+      && i_flt_rec_bank != o_bank && rec_sh_known_r
+      |=> o_flt_rec_rdata[i_sym_port] == $past(
+      rec_sh_r
   ));
   p_alc_rec_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,8 @@ module sag_ingress_filter_drv;
   cfg_t                                cfg;
   logic        [     15:0]             act_early;
   logic        [     15:0]             act_late;
+  logic                                active;
+  logic                                bank;
   logic        [PORTS-1:0]             req_valid;
   logic        [PORTS-1:0]             req_ready;
   flt_req_t    [PORTS-1:0]             req;
@@ -28,6 +30,7 @@ module sag_ingress_filter_drv;
   logic        [IDX_W-1:0]             ft_addr;
   ft_entry_t                           ft_data;
   logic        [PORTS-1:0]             rec_en;
+  logic                                rec_bank;
   logic        [PORTS-1:0][ REC_W-1:0] rec_addr;
   logic        [PORTS-1:0][SLOT_W-1:0] rec_data;
   logic                                unblock_valid;
@@ -42,6 +45,7 @@ module sag_ingress_filter_drv;
   /* verilator lint_on UNUSEDSIGNAL */
   int unsigned                         seed;
   int unsigned                         unblock_gap;
+  int unsigned                         switch_gap;
   int unsigned                         requests;
   int unsigned                         responses;
   string                               test;
@@ -61,15 +65,18 @@ module sag_ingress_filter_drv;
       .i_cfg           (cfg),
       .i_act_early     (act_early),
       .i_act_late      (act_late),
+      .i_active        (active),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (req),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
+      .i_bank          (bank),
       .o_ft_en         (ft_en),
       .o_ft_addr       (ft_addr),
       .i_ft_data       (ft_data),
       .o_rec_en        (rec_en),
+      .o_rec_bank      (rec_bank),
       .o_rec_addr      (rec_addr),
       .i_rec_data      (rec_data),
       .i_unblock_valid (unblock_valid),
@@ -103,6 +110,9 @@ module sag_ingress_filter_drv;
       unblock_gap   <= 0;
       rb_req        <= 1'b0;
       requests      <= 0;
+      active        <= 1'b0;
+      bank          <= 1'b0;
+      switch_gap    <= 0;
       responses     <= 0;
     end else begin
       for (int c = 0; c < PORTS; c++) begin
@@ -120,6 +130,13 @@ module sag_ingress_filter_drv;
       end
       if (rsp_valid != '0) begin
         responses <= responses + 1;
+      end
+      // Switch banks now and then, far apart as switches are
+      switch_gap <= switch_gap + 1;
+      if (switch_gap > 100 && ($urandom % 400) == 0) begin
+        active     <= 1'b1;
+        bank       <= !bank;
+        switch_gap <= 0;
       end
       // Space unblocks apart, as register writes are, so that none waits behind another
       unblock_gap   <= unblock_gap + 1;

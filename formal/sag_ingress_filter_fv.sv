@@ -13,6 +13,8 @@ module sag_ingress_filter_fv
     input cfg_t                              i_cfg,
     input logic      [     15:0]             i_act_early,
     input logic      [     15:0]             i_act_late,
+    input logic                              i_active,
+    input logic                              i_bank,
     input logic      [PORTS-1:0]             i_req_valid,
     input flt_req_t  [PORTS-1:0]             i_req,
     input ft_entry_t                         i_ft_data,
@@ -49,6 +51,7 @@ module sag_ingress_filter_fv
   logic                            ft_en;
   logic     [IDX_W-1:0]            ft_addr;
   logic     [PORTS-1:0]            rec_en;
+  logic                            rec_bank;
   logic     [PORTS-1:0][REC_W-1:0] rec_addr;
   logic                            rb_ack;
   logic     [    255:0]            rb_data;
@@ -66,15 +69,18 @@ module sag_ingress_filter_fv
       .i_cfg           (i_cfg),
       .i_act_early     (i_act_early),
       .i_act_late      (i_act_late),
+      .i_active        (i_active),
       .i_req_valid     (i_req_valid),
       .o_req_ready     (req_ready),
       .i_req           (i_req),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
+      .i_bank          (i_bank),
       .o_ft_en         (ft_en),
       .o_ft_addr       (ft_addr),
       .i_ft_data       (i_ft_data),
       .o_rec_en        (rec_en),
+      .o_rec_bank      (rec_bank),
       .o_rec_addr      (rec_addr),
       .i_rec_data      (i_rec_data),
       .i_unblock_valid (i_unblock_valid),

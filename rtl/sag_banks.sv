@@ -39,8 +39,9 @@ module sag_banks
     input  logic [PORTS-1:0][SLOT_W-1:0] i_rec_wdata,
     output logic [PORTS-1:0][SLOT_W-1:0] o_rec_rdata,
 
-    // Active placement records, the filter first and then the allocator
+    // Placement records of the filter's bank, the filter first and then the allocator
     input  logic [PORTS-1:0]             i_flt_rec_en,
+    input  logic                         i_flt_rec_bank,
     input  logic [PORTS-1:0][ REC_W-1:0] i_flt_rec_addr,
     output logic [PORTS-1:0][SLOT_W-1:0] o_flt_rec_rdata,
     input  logic [PORTS-1:0]             i_alc_rec_en,
@@ -76,6 +77,8 @@ module sag_banks
 
   logic                                              bank_r;
   logic                                              bank_q;
+  logic                                              flt_bank_q;
+  logic       [PORTS-1:0]                            flt_old;
   logic       [PORTS-1:0][GCL_CNT_W-1:0]             shadow_count_r;
   logic       [PORTS-1:0][GCL_CNT_W-1:0]             active_count_r;
 
@@ -102,10 +105,12 @@ module sag_banks
     if (!i_rst_n) begin
       bank_r         <= 1'b0;
       bank_q         <= 1'b0;
+      flt_bank_q     <= 1'b0;
       shadow_count_r <= '0;
       active_count_r <= '0;
     end else begin
-      bank_q <= bank_r;
+      bank_q     <= bank_r;
+      flt_bank_q <= i_flt_rec_bank;
       if (i_swap) begin
         bank_r         <= !bank_r;
         shadow_count_r <= active_count_r;
@@ -130,8 +135,10 @@ module sag_banks
       logic                  rec_en;
       logic                  rec_we;
       logic [     REC_W-1:0] rec_addr;
+      logic                  flt_here;
 
-      assign shadow = bank_r != 1'(b);
+      assign shadow   = bank_r != 1'(b);
+      assign flt_here = i_flt_rec_en[p] && (i_flt_rec_bank == 1'(b));
 
       // Serve new-list reads, then the compiler, then read-back on the shadow list
       always_comb begin
@@ -164,14 +171,21 @@ module sag_banks
           .o_rdata(gcl_rdata[p][b])
       );
 
-      // Serve the allocator before read-back on shadow records and the filter before align reads
+      // Serve the allocator, then the filter's reads of the previous schedule, then read-back
+      // on shadow records, and the filter before align reads on active records
       always_comb begin
         if (shadow) begin
-          rec_en   = i_rec_en[p] || rb_rec_rd[p];
-          rec_we   = i_rec_en[p] && i_rec_we[p];
-          rec_addr = i_rec_en[p] ? i_rec_addr[p] : i_rb_index[REC_W-1:0];
+          rec_en = i_rec_en[p] || flt_here || rb_rec_rd[p];
+          rec_we = i_rec_en[p] && i_rec_we[p];
+          if (i_rec_en[p]) begin
+            rec_addr = i_rec_addr[p];
+          end else if (flt_here) begin
+            rec_addr = i_flt_rec_addr[p];
+          end else begin
+            rec_addr = i_rb_index[REC_W-1:0];
+          end
         end else begin
-          rec_en   = i_flt_rec_en[p] || i_alc_rec_en[p];
+          rec_en   = flt_here || (i_alc_rec_en[p] && !i_flt_rec_en[p]);
           rec_we   = 1'b0;
           rec_addr = i_flt_rec_en[p] ? i_flt_rec_addr[p] : i_alc_rec_addr[p];
         end
@@ -193,7 +207,8 @@ module sag_banks
     assign o_ex_act_data[p]   = gcl_rdata[p][bank_q];
     assign o_ex_new_data[p]   = gcl_rdata[p][!bank_q];
     assign o_rec_rdata[p]     = rec_rdata[p][!bank_q];
-    assign o_flt_rec_rdata[p] = rec_rdata[p][bank_q];
+    assign o_flt_rec_rdata[p] = rec_rdata[p][flt_bank_q];
+    assign flt_old[p]         = i_flt_rec_en[p] && (i_flt_rec_bank != bank_r);
     assign o_alc_rec_rdata[p] = rec_rdata[p][bank_q];
     assign o_alc_rec_gnt[p]   = i_alc_rec_en[p] && !i_flt_rec_en[p];
   end
@@ -263,7 +278,7 @@ module sag_banks
             rb_ft_rd = rb_grant;
           end
           RB_RECORD: begin
-            rb_grant = !i_rec_en[i_rb_port[PSEL_W-1:0]];
+            rb_grant = !i_rec_en[i_rb_port[PSEL_W-1:0]] && !flt_old[i_rb_port[PSEL_W-1:0]];
             rb_rec_rd[i_rb_port[PSEL_W-1:0]] = rb_grant;
           end
           default: rb_grant = 1'b1;
@@ -332,8 +347,27 @@ module sag_banks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rb_gcl_rd[p] |-> !i_gcl_we[p] && !i_ex_new_en[p]);
     a_rb_rec_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_rec_rd[p] |-> !i_rec_en[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rb_rec_rd[p] |-> !i_rec_en[p] && !flt_old[p]);
+    a_flt_old_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flt_old[p] |-> !i_rec_en[p]);
   end
+
+  // Keep the previous schedule's records unwritten while the filter may still read them
+  logic [4:0] old_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      old_hold_r <= '0;
+    end else if (i_swap) begin
+      old_hold_r <= 5'(FLT_REC_LAG);
+    end else if (old_hold_r != '0) begin
+      old_hold_r <= old_hold_r - 5'd1;
+    end
+  end
+
+  a_old_rec_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) old_hold_r != '0 |-> i_rec_en == '0);
 
   a_rb_ft_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ft_rd |-> !i_ft_we);

@@ -38,6 +38,8 @@ package sag_flt_pkg;
     logic [PORT_W-1:0] chan;
     logic              match;
     logic              in_range;
+    logic              live;
+    logic              bank;
     logic [7:0]        handle;
     logic [2:0]        cls;
     logic              unmatched_drop;

@@ -17,6 +17,7 @@ module sag_ingress_filter
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [15:0] i_act_early,
     input logic [15:0] i_act_late,
+    input logic        i_active,
 
     // Request and response channels
     input  logic     [PORTS-1:0] i_req_valid,
@@ -25,14 +26,13 @@ module sag_ingress_filter
     output logic     [PORTS-1:0] o_rsp_valid,
     output flt_rsp_t [PORTS-1:0] o_rsp,
 
-    // Active filter table and placement records, one cycle latency
+    // Active filter table and the placement records of the same bank, one cycle latency
+    input  logic                              i_bank,
     output logic                              o_ft_en,
     output logic      [IDX_W-1:0]             o_ft_addr,
-    // Reserved entry bits are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ft_entry_t                         i_ft_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [PORTS-1:0]             o_rec_en,
+    output logic                              o_rec_bank,
     output logic      [PORTS-1:0][ REC_W-1:0] o_rec_addr,
     input  logic      [PORTS-1:0][SLOT_W-1:0] i_rec_data,
 
@@ -54,7 +54,7 @@ module sag_ingress_filter
   localparam int unsigned ST_FT = 1;
   localparam int unsigned ST_INST = 10;
   localparam int unsigned ST_STATE = 17;
-  localparam int unsigned ST_REC = 20;
+  localparam int unsigned ST_REC = ST_FT + FLT_REC_LAG;
   localparam int unsigned ST_RSP = 21;
   localparam int unsigned LATENCY = ST_RSP + 1;
   localparam int unsigned CHAN_W = (PORTS > 1) ? $clog2(PORTS) : 1;
@@ -148,6 +148,7 @@ module sag_ingress_filter
       ctl_nxt.chan     = PORT_W'(grant_idx);
       ctl_nxt.match    = req_sel.match;
       ctl_nxt.in_range = ({1'b0, req_sel.handle} < 9'(STREAMS));
+      ctl_nxt.live     = i_active;
       ctl_nxt.handle   = req_sel.handle;
       ctl_nxt.cls      = req_sel.cls;
     end
@@ -168,18 +169,34 @@ module sag_ingress_filter
   // Carry the control through the stages
   logic frame_ft;
   logic [PORTS_MAX-1:0] sched_any;
+  // Reserved entry bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  ft_entry_t ft_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read an entry as inactive when no schedule was active at the request's acceptance
+  assign ft_entry = ctl_r[ST_FT].live ? i_ft_data : '0;
 
   for (genvar s = 1; s < LATENCY; s++) begin : g_ctl
-    if (s == ST_FT + 1) begin : g_flags
+    if (s == ST_FT) begin : g_bank
+      // Tie the request to the bank of its table read
+      always_ff @(posedge i_clk) begin
+        ctl_r[s]      <= ctl_r[s-1];
+        ctl_r[s].bank <= i_bank;
+        if (!i_rst_n) begin
+          ctl_r[s].op <= OP_NONE;
+        end
+      end
+    end else if (s == ST_FT + 1) begin : g_flags
       // Check the entry fields as the table answers
       always_ff @(posedge i_clk) begin
         ctl_r[s]                <= ctl_r[s-1];
         ctl_r[s].unmatched_drop <= !ctl_r[s-1].match && sched_any[ctl_r[s-1].cls];
-        ctl_r[s].inactive       <= !i_ft_data.active || !ctl_r[s-1].in_range;
-        ctl_r[s].wrong_port     <= i_ft_data.ingress != ctl_r[s-1].chan;
-        ctl_r[s].too_long       <= len_r[1] > i_ft_data.bytes;
-        ctl_r[s].egress         <= i_ft_data.egress;
-        ctl_r[s].ent_cls        <= i_ft_data.cls;
+        ctl_r[s].inactive       <= !ft_entry.active || !ctl_r[s-1].in_range;
+        ctl_r[s].wrong_port     <= ft_entry.ingress != ctl_r[s-1].chan;
+        ctl_r[s].too_long       <= len_r[1] > ft_entry.bytes;
+        ctl_r[s].egress         <= ft_entry.egress;
+        ctl_r[s].ent_cls        <= ft_entry.cls;
         if (!i_rst_n) begin
           ctl_r[s].op <= OP_NONE;
         end
@@ -211,8 +228,8 @@ module sag_ingress_filter
   logic [PCODE_W-1:0] pcode_r [ST_FT+1:ST_INST-1];
 
   always_ff @(posedge i_clk) begin
-    offset_r[ST_FT+1] <= i_ft_data.offset_ns;
-    pcode_r[ST_FT+1]  <= i_ft_data.pcode;
+    offset_r[ST_FT+1] <= ft_entry.offset_ns;
+    pcode_r[ST_FT+1]  <= ft_entry.pcode;
     for (int s = ST_FT + 2; s < ST_INST; s++) begin
       offset_r[s] <= offset_r[s-1];
       pcode_r[s]  <= pcode_r[s-1];
@@ -232,6 +249,35 @@ module sag_ingress_filter
       .o_pos    (pos)
   );
 
+  // Keep the early and late values of each bank. The values follow the switch one
+  // cycle ahead of the bank select, so the delayed copy belongs to the current bank.
+  logic [15:0]       early_cur_r;
+  logic [15:0]       late_cur_r;
+  logic [ 1:0][15:0] early_bank_r;
+  logic [ 1:0][15:0] late_bank_r;
+  logic              inst_bank;
+  logic [15:0]       inst_early;
+  logic [15:0]       inst_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_cur_r  <= '0;
+      late_cur_r   <= '0;
+      early_bank_r <= '0;
+      late_bank_r  <= '0;
+    end else begin
+      early_cur_r          <= i_act_early;
+      late_cur_r           <= i_act_late;
+      early_bank_r[i_bank] <= early_cur_r;
+      late_bank_r[i_bank]  <= late_cur_r;
+    end
+  end
+
+  // Take the values of the request's own bank, the current ones bypassing the copy
+  assign inst_bank  = ctl_r[ST_INST-1].bank;
+  assign inst_early = (inst_bank == i_bank) ? early_cur_r : early_bank_r[inst_bank];
+  assign inst_late  = (inst_bank == i_bank) ? late_cur_r : late_bank_r[inst_bank];
+
   // Find the instance and the stream gate
   logic [HYPER_W-1:0] inst_hyper;
   logic [ INST_W-1:0] inst;
@@ -243,8 +289,8 @@ module sag_ingress_filter
       .i_pos   (pos),
       .i_offset(offset_r[ST_INST-1]),
       .i_pcode (pcode_r[ST_INST-1]),
-      .i_early (i_act_early),
-      .i_late  (i_act_late),
+      .i_early (inst_early),
+      .i_late  (inst_late),
       .o_hyper (inst_hyper),
       .o_inst  (inst),
       .o_open  (inst_open)
@@ -326,6 +372,8 @@ module sag_ingress_filter
     assign o_rec_en[p]   = stream_pass && ctl_rec.egress[p];
     assign o_rec_addr[p] = {ctl_rec.handle[IDX_W-1:0], inst_r[ST_REC-1]};
   end
+
+  assign o_rec_bank = ctl_rec.bank;
 
   always_ff @(posedge i_clk) begin
     reason_r      <= reason;
@@ -441,6 +489,33 @@ module sag_ingress_filter
   a_rec_onehot_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rec_en != '0 |-> ctl_rec.op == OP_FRAME);
+
+  // Count cycles since the last bank change
+  logic       bank_prev_r;
+  logic [5:0] since_change_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_prev_r    <= 1'b0;
+      since_change_r <= 6'(LATENCY);
+    end else begin
+      bank_prev_r <= i_bank;
+      if (i_bank != bank_prev_r) begin
+        since_change_r <= '0;
+      end else if (since_change_r != 6'(LATENCY)) begin
+        since_change_r <= since_change_r + 6'd1;
+      end
+    end
+  end
+
+  // Every request in flight belongs to the current or the previous bank
+  a_one_change_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bank != bank_prev_r |-> since_change_r == 6'(LATENCY));
+  a_old_rec_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_en != '0 && o_rec_bank != i_bank |->
+      i_bank != bank_prev_r || since_change_r < 6'(FLT_REC_LAG - 1));
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ package sag_pkg;
   localparam int unsigned NS_PER_SEC = 1_000_000_000;
   localparam int unsigned HYPER_PER_SEC = 125;
 
+  // Cycles from a filter table read to the placement record read of one request
+  localparam int unsigned FLT_REC_LAG = 19;
+
   // Widths
   localparam int unsigned POS_W = 23;
   localparam int unsigned SLOT_W = 15;

@@ -157,7 +157,9 @@ module sag_top
   logic       [  PORTS-1:0][     REC_W-1:0] alc_rec_addr;
   logic       [  PORTS-1:0]                 alc_rec_gnt;
   logic       [  PORTS-1:0][    SLOT_W-1:0] alc_rec_rdata;
+  logic                                     bank;
   logic       [  PORTS-1:0]                 flt_rec_en;
+  logic                                     flt_rec_bank;
   logic       [  PORTS-1:0][     REC_W-1:0] flt_rec_addr;
   logic       [  PORTS-1:0][    SLOT_W-1:0] flt_rec_rdata;
   logic                                     ft_we;
@@ -166,7 +168,6 @@ module sag_top
   logic                                     flt_ft_en;
   logic       [  IDX_W-1:0]                 flt_ft_addr;
   ft_entry_t                                flt_ft_data;
-  ft_entry_t                                flt_ft_active;
 
   // Time, traffic and read-back
   logic       [       15:0]                 act_early;
@@ -202,10 +203,6 @@ module sag_top
   assign desc_idx = ({IDX_W{val_desc_en}} & val_desc_idx)
                   | ({IDX_W{alc_desc_en}} & alc_desc_idx)
                   | ({IDX_W{cmp_desc_en}} & cmp_desc_idx);
-
-  // Hide the active filter table until the first switch, because its RAM
-  // holds no defined contents after reset
-  assign flt_ft_active = active ? flt_ft_data : '0;
 
   // Route read-back to the banks or the filter counters
   assign rb_flt_req = rb_req && (rb_target == RB_COUNTERS);
@@ -460,7 +457,7 @@ module sag_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_swap         (swap),
-      .o_bank         (),
+      .o_bank         (bank),
       .i_gcl_we       (gcl_we),
       .i_gcl_addr     (gcl_addr),
       .i_gcl_wdata    (gcl_wdata),
@@ -480,6 +477,7 @@ module sag_top
       .i_rec_wdata    (rec_wdata),
       .o_rec_rdata    (rec_rdata),
       .i_flt_rec_en   (flt_rec_en),
+      .i_flt_rec_bank (flt_rec_bank),
       .i_flt_rec_addr (flt_rec_addr),
       .o_flt_rec_rdata(flt_rec_rdata),
       .i_alc_rec_en   (alc_rec_en),
@@ -571,15 +569,18 @@ module sag_top
       .i_cfg           (cfg),
       .i_act_early     (act_early),
       .i_act_late      (act_late),
+      .i_active        (active),
       .i_req_valid     (i_flt_req_valid),
       .o_req_ready     (o_flt_req_ready),
       .i_req           (i_flt_req),
       .o_rsp_valid     (o_flt_rsp_valid),
       .o_rsp           (o_flt_rsp),
+      .i_bank          (bank),
       .o_ft_en         (flt_ft_en),
       .o_ft_addr       (flt_ft_addr),
-      .i_ft_data       (flt_ft_active),
+      .i_ft_data       (flt_ft_data),
       .o_rec_en        (flt_rec_en),
+      .o_rec_bank      (flt_rec_bank),
       .o_rec_addr      (flt_rec_addr),
       .i_rec_data      (flt_rec_rdata),
       .i_unblock_valid (unblock_valid),

@@ -24,6 +24,9 @@ module tb_filter;
   cfg_t                              cfg;
   logic      [     15:0]             early;
   logic      [     15:0]             late;
+  logic                              active;
+  logic                              bank;
+  logic                              rec_bank;
   logic      [PORTS-1:0]             req_valid;
   logic      [PORTS-1:0]             req_ready;
   flt_req_t  [PORTS-1:0]             req;
@@ -54,15 +57,18 @@ module tb_filter;
       .i_cfg           (cfg),
       .i_act_early     (early),
       .i_act_late      (late),
+      .i_active        (active),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (req),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
+      .i_bank          (bank),
       .o_ft_en         (ft_en),
       .o_ft_addr       (ft_addr),
       .i_ft_data       (ft_data),
       .o_rec_en        (rec_en),
+      .o_rec_bank      (rec_bank),
       .o_rec_addr      (rec_addr),
       .i_rec_data      (rec_data),
       .i_unblock_valid (unblock_valid),
@@ -79,15 +85,19 @@ module tb_filter;
   initial clk = 1'b0;
   always #(PERIOD_PS / 2) clk = !clk;
 
-  // Active filter table and placement records
-  ft_entry_t              ft_mem [STREAMS];
-  logic      [SLOT_W-1:0] rec_mem[  PORTS] [STREAMS * 16];
+  // Filter table and placement records of both banks. The schedule in force
+  // is sched, which changes one cycle ahead of the bank select, as at the top.
+  ft_entry_t              ft_ram  [2] [STREAMS];
+  logic      [SLOT_W-1:0] rec_ram [2] [  PORTS] [STREAMS * 16];
+  int                     sched;
+  int unsigned            n_old_rec;
 
   always @(posedge clk) begin
-    if (ft_en) ft_data <= ft_mem[ft_addr];
+    if (ft_en) ft_data <= ft_ram[bank][ft_addr];
     for (int p = 0; p < PORTS; p++) begin
-      if (rec_en[p]) rec_data[p] <= rec_mem[p][rec_addr[p]];
+      if (rec_en[p]) rec_data[p] <= rec_ram[rec_bank][p][rec_addr[p]];
     end
+    if (rec_en != '0 && rec_bank != bank) n_old_rec++;
   end
 
   // Reference model of the per-stream state
@@ -161,7 +171,7 @@ module tb_filter;
       e.rsp.cls    = r.cls;
       return e;
     end
-    ent = ft_mem[r.handle];
+    ent = active ? ft_ram[sched][r.handle] : '0;
     a   = (longint'(r.ts_ns) - longint'(cfg.base_ns)) % SEC;
     if (a < 0) a += SEC;
     hyper = int'(a / CYCLE);
@@ -210,7 +220,7 @@ module tb_filter;
       e.rsp.egress = ent.egress;
       e.rsp.cls = ent.cls;
       for (int p = 0; p < PORTS; p++) begin
-        if (ent.egress[p]) e.rsp.elig[p] = rec_mem[p][r.handle*16+inst];
+        if (ent.egress[p]) e.rsp.elig[p] = rec_ram[sched][p][r.handle*16+inst];
       end
     end
     return e;
@@ -223,6 +233,15 @@ module tb_filter;
     w[232] = st[idx].block;
     return w;
   endfunction
+
+  // Accepted requests, for the switch window counts
+  typedef struct {
+    int unsigned cycle;
+    bit          pass;
+    bit          elig;
+  } accept_t;
+
+  accept_t acc_log[$];
 
   // Channel drivers
   flt_req_t chan_q  [PORTS][$];
@@ -274,7 +293,7 @@ module tb_filter;
             end
             if (e.want_inst >= 0) begin
               for (int q = 0; q < PORTS; q++) begin
-                if (rsp[p].egress[q] && rsp[p].elig[q] !== rec_mem[q][e.handle * 16 + e.want_inst]) begin
+                if (rsp[p].egress[q] && rsp[p].elig[q] !== rec_ram[sched][q][e.handle * 16 + e.want_inst]) begin
                   errors++;
                   $error("chan %0d tag %0d: port %0d slot %0d is not instance %0d", p, e.tag, q,
                          rsp[p].elig[q], e.want_inst);
@@ -334,6 +353,7 @@ module tb_filter;
           end
           if (sweeping_prev) n_first_after_sweep++;
           e = evaluate(chan_q[p][0], p);
+          acc_log.push_back('{cycle: cycles, pass: e.rsp.pass, elig: e.rsp.egress != 0});
           intent = intent_q[p].pop_front();
           e.want_reason = intent.want_reason;
           e.want_inst = intent.want_inst;
@@ -379,24 +399,24 @@ module tb_filter;
   endfunction
 
   function automatic longint period_of(int idx);
-    return 500_000 * (longint'(1) << ft_mem[idx].pcode);
+    return 500_000 * (longint'(1) << ft_ram[sched][idx].pcode);
   endfunction
 
   // Timestamp of instance inst of stream idx in hypercycle hyper, shifted by delta ns
   function automatic logic [31:0] frame_ts(int idx, int hyper, int inst, longint delta);
-    return ts_at(hyper, longint'(ft_mem[idx].offset_ns) + inst * period_of(idx) + delta);
+    return ts_at(hyper, longint'(ft_ram[sched][idx].offset_ns) + inst * period_of(idx) + delta);
   endfunction
 
   task automatic setup_stream(int idx, int ingress, logic [7:0] egress, int cls, int bytes,
                               int offset, int pcode);
-    ft_mem[idx]           = '0;
-    ft_mem[idx].active    = 1'b1;
-    ft_mem[idx].ingress   = 3'(ingress);
-    ft_mem[idx].egress    = egress;
-    ft_mem[idx].cls       = 3'(cls);
-    ft_mem[idx].bytes     = 11'(bytes);
-    ft_mem[idx].offset_ns = 23'(offset);
-    ft_mem[idx].pcode     = 3'(pcode);
+    ft_ram[sched][idx]           = '0;
+    ft_ram[sched][idx].active    = 1'b1;
+    ft_ram[sched][idx].ingress   = 3'(ingress);
+    ft_ram[sched][idx].egress    = egress;
+    ft_ram[sched][idx].cls       = 3'(cls);
+    ft_ram[sched][idx].bytes     = 11'(bytes);
+    ft_ram[sched][idx].offset_ns = 23'(offset);
+    ft_ram[sched][idx].pcode     = 3'(pcode);
   endtask
 
   task automatic random_streams();
@@ -410,10 +430,10 @@ module tb_filter;
       if (egress == 0) egress = 8'(1) << ((ingress + 1) % PORTS);
       setup_stream(i, ingress, egress, 5 + $urandom % 3, 64 + $urandom % 1459,
                    int'($urandom % (500_000 << pcode)), pcode);
-      if ($urandom % 8 == 0) ft_mem[i] = '0;
+      if ($urandom % 8 == 0) ft_ram[sched][i] = '0;
     end
     for (int p = 0; p < PORTS; p++) begin
-      for (int r = 0; r < STREAMS * 16; r++) rec_mem[p][r] = 15'($urandom % SLOTS);
+      for (int r = 0; r < STREAMS * 16; r++) rec_ram[sched][p][r] = 15'($urandom % SLOTS);
     end
   endtask
 
@@ -447,7 +467,7 @@ module tb_filter;
   // Frame of stream idx on its own port at its own size
   task automatic good_frame(int idx, int hyper, int inst, longint delta, int want_reason = -1,
                             int want_inst = -1, int tag = 0);
-    send_wait(ft_mem[idx].ingress, 1, idx, ft_mem[idx].cls, ft_mem[idx].bytes, frame_ts(
+    send_wait(ft_ram[sched][idx].ingress, 1, idx, ft_ram[sched][idx].cls, ft_ram[sched][idx].bytes, frame_ts(
               idx, hyper, inst, delta), want_reason, want_inst, tag);
   endtask
 
@@ -498,18 +518,18 @@ module tb_filter;
     longint delta;
     logic [31:0] ts;
     idx  = stream_lo + $urandom % (stream_hi - stream_lo + 1);
-    chan = (chan_pick >= 0) ? chan_pick : ft_mem[idx].ingress;
+    chan = (chan_pick >= 0) ? chan_pick : ft_ram[sched][idx].ingress;
     if ($urandom % 10 == 0) chan = $urandom % PORTS;
-    len = ft_mem[idx].bytes;
+    len = ft_ram[sched][idx].bytes;
     if ($urandom % 8 == 0) len = len + 1 + $urandom % 4;
     else if ($urandom % 4 == 0) len = 64 + $urandom % (len - 63);
     hyper = ($urandom % 2) ? int'($urandom % 3) : int'($urandom % 125);
-    inst = $urandom % (16 >> ft_mem[idx].pcode);
+    inst = $urandom % (16 >> ft_ram[sched][idx].pcode);
     delta = longint'($urandom % (early + late + 7)) - early - 3;
     ts = frame_ts(idx, hyper, inst, delta);
     if ($urandom % 10 == 0) ts = 32'($urandom % NS_PER_SEC);
     if ($urandom % 12 == 0) send(chan, 0, $urandom % 256, $urandom % 8, len, ts);
-    else send(chan, 1, idx, ft_mem[idx].cls, len, ts);
+    else send(chan, 1, idx, ft_ram[sched][idx].cls, len, ts);
   endtask
 
   // Tests
@@ -549,8 +569,8 @@ module tb_filter;
     cfg.block_threshold = 8'd0;
     send_wait(3, 1, 20, 7, 500, frame_ts(20, 0, 2, 0), R_TOO_LONG, -1, 7);
     good_frame(20, 0, 2, late + 1, R_GATE_CLOSED, -1, 8);
-    ft_mem[21] = '0;
-    ft_mem[21].ingress = 3'd3;
+    ft_ram[sched][21] = '0;
+    ft_ram[sched][21].ingress = 3'd3;
     send_wait(5, 1, 21, 7, 900, frame_ts(20, 0, 2, late + 9), R_INACTIVE, -1, 9);
     send_wait(3, 0, 20, 7, 200, frame_ts(20, 0, 2, 0), R_UNMATCHED, -1, 10);
     wait_idle();
@@ -769,6 +789,135 @@ module tb_filter;
     for (int i = 0; i < 32; i++) read_back(i);
   endtask
 
+  // Fill one bank with a schedule whose entries and windows all differ from the other bank
+  task automatic make_schedule(int b);
+    for (int i = 0; i < STREAMS; i++) begin
+      int pcode;
+      int ingress;
+      logic [7:0] egress;
+      pcode   = $urandom % 5;
+      ingress = i % PORTS;
+      egress  = 8'($urandom) & ~(8'(1) << ingress);
+      if (egress == 0) egress = 8'(1) << ((ingress + 1) % PORTS);
+      ft_ram[b][i]           = '0;
+      ft_ram[b][i].active    = ($urandom % 8) != 0;
+      ft_ram[b][i].ingress   = 3'(ingress);
+      ft_ram[b][i].egress    = egress;
+      ft_ram[b][i].cls       = 3'(5 + $urandom % 3);
+      ft_ram[b][i].bytes     = 11'(64 + $urandom % 1459);
+      ft_ram[b][i].offset_ns = 23'($urandom % (500_000 << pcode));
+      ft_ram[b][i].pcode     = 3'(pcode);
+      if (!ft_ram[b][i].active) ft_ram[b][i] = '0;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      for (int r = 0; r < STREAMS * 16; r++) begin
+        rec_ram[b][p][r] = 15'($urandom % SLOTS);
+        if (rec_ram[b][p][r] == rec_ram[1-b][p][r]) rec_ram[b][p][r] = 15'((rec_ram[b][p][r] + 1) % SLOTS);
+      end
+    end
+  endtask
+
+  // Frame on channel chan near a release of one of its streams in schedule b, half of
+  // them on a gate edge of either schedule
+  task automatic switch_frame(int chan, int b, int edges[4]);
+    int idx;
+    int hyper;
+    int inst;
+    longint delta;
+    longint period;
+    logic [31:0] ts;
+    idx    = chan + PORTS * int'($urandom % 8);
+    period = 500_000 * (longint'(1) << ft_ram[b][idx].pcode);
+    hyper  = $urandom % 125;
+    inst   = $urandom % (16 >> ft_ram[b][idx].pcode);
+    delta  = longint'($urandom % (edges[0] + edges[1] + 7)) - edges[0] - 3;
+    if ($urandom % 2) begin
+      case ($urandom % 4)
+        0: delta = -edges[0] - $urandom % 2;
+        1: delta = edges[1] + $urandom % 2;
+        2: delta = -edges[2] - $urandom % 2;
+        default: delta = edges[3] + $urandom % 2;
+      endcase
+    end
+    ts     = ts_at(hyper, longint'(ft_ram[b][idx].offset_ns) + inst * period + delta);
+    if ($urandom % 10 == 0) send(chan, 0, $urandom % 256, $urandom % 8, 100, ts);
+    else send(chan, 1, idx, ft_ram[b][idx].cls, ft_ram[b][idx].bytes, ts);
+  endtask
+
+  // Switch as the switchover does, the schedule first and the bank select one cycle later
+  task automatic test_switch();
+    int unsigned old_total;
+    int unsigned new_total;
+    int unsigned old_pass;
+    int unsigned new_pass;
+    $display("switch: requests in every slot from 32 cycles before to 32 after each switch");
+    cfg.block_threshold = 8'd0;
+    active = 1'b0;
+    make_schedule(0);
+    make_schedule(1);
+    old_total = 0;
+    new_total = 0;
+    old_pass  = 0;
+    new_pass  = 0;
+    for (int k = 0; k < 8; k++) begin
+      int          new_sched;
+      int unsigned swap_cycle;
+      int unsigned slots;
+      int          new_early;
+      int          new_late;
+      new_sched = 1 - bank;
+      if (k != 0) make_schedule(new_sched);
+      new_early = 200 + $urandom % 3000;
+      new_late  = 200 + $urandom % 3000;
+      acc_log.delete();
+
+      // Keep every channel busy well past the window
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < 16; i++) begin
+          if ($urandom % 2) switch_frame(p, new_sched, '{new_early, new_late, early, late});
+          else switch_frame(p, 1 - new_sched, '{early, late, new_early, new_late});
+        end
+      end
+      repeat (80 + k) @(negedge clk);
+      swap_cycle = cycles + 1;
+      active = 1'b1;
+      sched  = new_sched;
+      early  = 16'(new_early);
+      late   = 16'(new_late);
+      @(negedge clk);
+      bank = !bank;
+      wait_idle();
+
+      // Count the requests of the window and the schedule that answered each
+      slots = 0;
+      foreach (acc_log[i]) begin
+        if (acc_log[i].cycle + 32 >= swap_cycle && acc_log[i].cycle <= swap_cycle + 32) begin
+          slots++;
+          if (acc_log[i].cycle < swap_cycle) begin
+            old_total++;
+            if (acc_log[i].pass && acc_log[i].elig) old_pass++;
+          end else begin
+            new_total++;
+            if (acc_log[i].pass && acc_log[i].elig) new_pass++;
+          end
+        end
+      end
+      $display("switch %0d: %0d requests in the 65-cycle window", k, slots);
+      if (slots < 32) begin
+        errors++;
+        $error("switch %0d: only %0d requests in the window, wanted one every other cycle", k,
+               slots);
+      end
+    end
+    $display("switch: %0d requests before and %0d after, %0d and %0d passed with slots",
+             old_total, new_total, old_pass, new_pass);
+    $display("switch: %0d record reads of the previous bank", n_old_rec);
+    if (old_pass == 0 || new_pass == 0 || n_old_rec == 0) begin
+      errors++;
+      $error("switch: no pass with slots on one side of a switch, or no late read of the old bank");
+    end
+  endtask
+
   initial begin
     string       test;
     int unsigned seed;
@@ -792,9 +941,13 @@ module tb_filter;
     cfg.port_cfg[3].sched = 8'h20;
     early = 16'd500;
     late = 16'd500;
-    foreach (ft_mem[i]) ft_mem[i] = '0;
+    active = 1'b1;
+    bank = 1'b0;
+    sched = 0;
+    n_old_rec = 0;
+    foreach (ft_ram[b, i]) ft_ram[b][i] = '0;
     for (int p = 0; p < PORTS; p++) begin
-      for (int r = 0; r < STREAMS * 16; r++) rec_mem[p][r] = 15'((p * 4096 + r) % SLOTS);
+      for (int r = 0; r < STREAMS * 16; r++) rec_ram[0][p][r] = 15'((p * 4096 + r) % SLOTS);
     end
     unblock_valid = 1'b0;
     unblock_idx = '0;
@@ -819,6 +972,7 @@ module tb_filter;
       "readback":       test_readback();
       "reset_mid":      test_reset_mid();
       "random":         test_random();
+      "switch":         test_switch();
       default: begin
         $display("RESULT FAIL unknown test %s", test);
         $finish;

@@ -144,6 +144,7 @@ module tb_gcl;
     .i_rec_wdata     (rec_wdata),
     .o_rec_rdata     (rec_rdata),
     .i_flt_rec_en    (flt_rec_en),
+    .i_flt_rec_bank  (bank),
     .i_flt_rec_addr  (flt_rec_addr),
     .o_flt_rec_rdata (flt_rec_rdata),
     .i_alc_rec_en    (alc_rec_en),
@@ -726,6 +727,9 @@ module tb_gcl;
     @(negedge i_clk);
     swap = 1'b0;
     m_bank = !m_bank;
+
+    // Leave the previous records alone while the filter may still read them
+    repeat (FLT_REC_LAG) @(negedge i_clk);
     t = m_shadow_count[0];
     for (int p = 0; p < PORTS; p++) begin
       t = m_shadow_count[p];
