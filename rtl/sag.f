@@ -5,6 +5,7 @@ sag_ram_1r1w.sv
 sag_regs_desc.sv
 sag_regs.sv
 sag_commit_seq.sv
+sag_validator_check.sv
 sag_validator.sv
 sag_sorter.sv
 sag_alloc_search.sv

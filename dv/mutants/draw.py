@@ -19,7 +19,7 @@ SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv"
 # Unit of each file, in table order
 UNITS = [
     ("regs", r"sag_regs.*|sag_commit_seq"),
-    ("validator", r"sag_validator"),
+    ("validator", r"sag_validator.*"),
     ("sorter", r"sag_sorter"),
     ("alloc", r"sag_alloc.*"),
     ("gcl", r"sag_gcl.*"),
