@@ -9,3 +9,6 @@ ELAB_MODELS := $(addprefix --ours ,$(wildcard dv/ram_models/*.sv))
 
 # Full-size synthesis at the slow corner
 SYNTH := bash tools/synth.sh
+
+# Equivalence of the synthesized or a given netlist against the RTL
+EQUIV := bash tools/equiv.sh
