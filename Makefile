@@ -11,7 +11,7 @@ REDUCED := -GPORTS=2 -GSTREAMS=16
 
 include tools/tools.mk
 
-.PHONY: all lint test elab coverage formal mutants synth clean
+.PHONY: all lint test elab coverage formal mutants synth equiv clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ mutants:
 # Synthesize the full-size design at the slow corner
 synth:
 	$(SYNTH) $(BUILD)/synth
+
+# Prove the synthesized netlist equal to the RTL
+equiv:
+	$(EQUIV) --out $(BUILD)/equiv
 
 clean:
 	rm -rf $(BUILD)
