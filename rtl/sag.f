@@ -3,6 +3,7 @@ sag_flt_pkg.sv
 sag_ram_sp.sv
 sag_ram_1r1w.sv
 sag_regs_desc.sv
+sag_regs_file.sv
 sag_regs.sv
 sag_commit_seq.sv
 sag_validator_check.sv

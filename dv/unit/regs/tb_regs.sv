@@ -482,6 +482,8 @@ module tb_regs;
     int           waits;
     int           a = int'(addr & 16'hFFFC);
     kind_e        k = kind_of(addr);
+    bit           is_cancel;
+    is_cancel = write && a == int'(A_COMMIT) && data[1:0] == 2'd3 && strb == 4'hF;
     exp_err  = expect_err(write, addr, data, strb);
     expected = (k == K_DESC) ? desc_word(a) : expect_read(addr);
     if (write && a == 'h84 && exp_err == ERR_NONE) rw_m[a] = data & rw_mask(a);
@@ -493,7 +495,8 @@ module tb_regs;
     end
     if (k == K_DESC && waits > 8) fail($sformatf("descriptor access took %0d wait states", waits));
     if (k == K_RW && a == 'h84 && write && waits > 40) fail("read-back took over 40 wait states");
-    if (k != K_DESC && !(a == 'h84 && write) && waits != 0) begin
+    if (is_cancel && waits != 1) fail($sformatf("cancel took %0d wait states, wanted 1", waits));
+    if (k != K_DESC && !(a == 'h84 && write) && !is_cancel && waits != 0) begin
       fail($sformatf("register access 0x%04h took %0d wait states", addr, waits));
     end
     if (exp_err != ERR_NONE) begin
@@ -1360,9 +1363,11 @@ module tb_regs;
     $finish;
   end
 
-  // Reset checks
+  // Reset checks. The ready flop takes its reset value at the first edge in reset.
+  bit rst_seen;
+  always @(posedge clk) rst_seen <= !rst_n;
   always @(negedge clk) begin
-    if (!rst_n && pready) fail("pready during reset");
+    if (!rst_n && rst_seen && pready) fail("pready during reset");
   end
 
   initial begin
