@@ -46,6 +46,7 @@ module sag_gate_unit
     output logic [ PORTS-1:0]       o_hold,
     output logic [ PORTS-1:0][15:0] o_close_sched,
     output logic [ PORTS-1:0][15:0] o_close_other,
+    output logic [       7:0]       o_next_inc,
     output logic [SLOT_W-1:0]       o_cur_slot,
     output logic                    o_cur_slot_valid,
 
@@ -189,6 +190,8 @@ module sag_gate_unit
         .o_close_other  (o_close_other[p])
     );
   end
+
+  assign o_next_inc = next_inc;
 
 `ifndef SYNTHESIS
   // Swap only in a decided cycle

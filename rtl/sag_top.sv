@@ -175,6 +175,7 @@ module sag_top
   logic       [  PORTS-1:0][           7:0] act_sched;
   logic       [  PORTS-1:0][          15:0] close_sched;
   logic       [  PORTS-1:0][          15:0] close_other;
+  logic       [        7:0]                 next_inc;
   logic                                     safe;
   logic                                     synced;
   logic                                     holdover;
@@ -531,6 +532,7 @@ module sag_top
       .o_hold          (o_hold),
       .o_close_sched   (close_sched),
       .o_close_other   (close_other),
+      .o_next_inc      (next_inc),
       .o_cur_slot      (o_cur_slot),
       .o_cur_slot_valid(o_cur_slot_valid),
       .o_safe          (safe),
@@ -548,6 +550,7 @@ module sag_top
         .i_hold       (o_hold[p]),
         .i_close_sched(close_sched[p]),
         .i_close_other(close_other[p]),
+        .i_next_inc   (next_inc),
         .i_sched      (act_sched[p]),
         .i_express    (cfg.port_cfg[p].express),
         .i_q_valid    (i_q_valid[p]),
@@ -603,6 +606,36 @@ module sag_top
   a_rb_target_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rb_req |-> rb_target inside {RB_GCL, RB_FILTER, RB_RECORD, RB_COUNTERS});
+
+  // An express frame ends before its gate closes, seen from the cycle of its pop. A
+  // resynchronization that starts in that cycle reads the close time as zero.
+  logic [PORTS-1:0][7:0][BYTES_W-1:0] q_len_d1;
+  logic [PORTS-1:0][7:0][BYTES_W-1:0] q_len_d2;
+  logic [PORTS-1:0][7:0]              sched_d;
+  logic                               live_d1;
+  logic                               live_d2;
+
+  always_ff @(posedge i_clk) begin
+    q_len_d1 <= i_q_len;
+    q_len_d2 <= q_len_d1;
+    sched_d  <= act_sched;
+    live_d1  <= i_rst_n;
+    live_d2  <= live_d1;
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_fit_chk
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      logic [15:0] close_now;
+      logic [15:0] wire_ns;
+
+      assign close_now = sched_d[p][c] ? close_sched[p] : close_other[p];
+      assign wire_ns   = 16'(8 * (32'(q_len_d2[p][c]) + 20));
+
+      a_express_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_d2 && o_q_pop[p][c] && o_tx_express[p] |-> close_now == '0 || wire_ns <= close_now);
+    end
+  end
 `endif
 
 endmodule

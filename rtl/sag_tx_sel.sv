@@ -11,6 +11,7 @@ module sag_tx_sel
     input logic        i_hold,
     input logic [15:0] i_close_sched,
     input logic [15:0] i_close_other,
+    input logic [ 7:0] i_next_inc,
     input logic [ 7:0] i_sched,
     input logic [ 7:0] i_express,
 
@@ -26,30 +27,74 @@ module sag_tx_sel
     output logic o_overrun
 );
 
+  // Register the queue heads with their wire time
+  logic [7:0]       head_valid_r;
+  logic [7:0][15:0] head_wire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= '0;
+    end else begin
+      head_valid_r <= i_q_valid;
+    end
+  end
+
+  // Carry the time until close into the cycle of the pop. The cycle timer gives the length of
+  // the output cycle after next, so one register aligns it with the current cycle.
+  logic [ 7:0] inc_r;
+  logic [15:0] close_sched_pop;
+  logic [15:0] close_other_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_r <= '0;
+    end else begin
+      inc_r <= i_next_inc;
+    end
+  end
+
+  assign close_sched_pop = (i_close_sched > 16'(inc_r)) ? i_close_sched - 16'(inc_r) : '0;
+  assign close_other_pop = (i_close_other > 16'(inc_r)) ? i_close_other - 16'(inc_r) : '0;
+
   // Express candidates whose wire time fits before the gate closes
+  logic [7:0] pop_r;
+  logic       express_r;
+  logic [7:0] popped_r;
+  logic       exp_started_r;
+  logic [7:0] fresh;
   logic [7:0] fits;
   logic [7:0] exp_ready;
   logic [7:0] pre_ready;
-  logic       exp_started_r;
+  logic       exp_free;
+  logic       pre_free;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     logic [BYTES_W-1:0] bytes_ifg;
-    logic [       15:0] wire_ns;
     logic [       15:0] close_ns;
 
     assign bytes_ifg = i_q_len[c] + BYTES_W'(20);
-    assign wire_ns   = {2'b00, bytes_ifg, 3'b000};
-    assign close_ns  = i_sched[c] ? i_close_sched : i_close_other;
-    assign fits[c]   = wire_ns <= close_ns;
+
+    always_ff @(posedge i_clk) begin
+      head_wire_r[c] <= {2'b00, bytes_ifg, 3'b000};
+    end
+
+    assign close_ns = i_sched[c] ? close_sched_pop : close_other_pop;
+    assign fits[c]  = head_wire_r[c] <= close_ns;
   end
 
-  assign exp_ready = i_q_valid & i_gate & i_express & fits & {8{!i_mm_exp_busy && !exp_started_r}};
-  assign pre_ready = i_q_valid & i_gate & ~i_express & {8{!i_hold && !i_mm_pre_busy}};
+  // A class popped in this or the previous cycle still shows its old head
+  assign fresh     = ~(pop_r | popped_r);
+  assign exp_free  = !i_mm_exp_busy && !express_r && !exp_started_r;
+  assign pre_free  = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r);
+
+  assign exp_ready = head_valid_r & fresh & i_gate & i_express & fits & {8{exp_free}};
+  assign pre_ready = head_valid_r & fresh & i_gate & ~i_express & {8{pre_free}};
 
   // Pick the highest class, express first
   logic [        7:0] pop;
   logic               pop_express;
   logic [CLASS_W-1:0] pop_class;
+  logic [CLASS_W-1:0] pop_class_r;
 
   always_comb begin
     pop         = '0;
@@ -75,8 +120,25 @@ module sag_tx_sel
     end
   end
 
-  assign o_q_pop      = pop;
-  assign o_tx_express = pop_express;
+  // Pop from a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_r         <= '0;
+      express_r     <= 1'b0;
+      pop_class_r   <= '0;
+      popped_r      <= '0;
+      exp_started_r <= 1'b0;
+    end else begin
+      pop_r         <= pop;
+      express_r     <= pop_express;
+      pop_class_r   <= pop_class;
+      popped_r      <= pop_r;
+      exp_started_r <= express_r;
+    end
+  end
+
+  assign o_q_pop      = pop_r;
+  assign o_tx_express = express_r;
 
   // Follow the express frame on the wire
   logic               track_r;
@@ -89,18 +151,16 @@ module sag_tx_sel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      exp_started_r <= 1'b0;
       track_r       <= 1'b0;
       flagged_r     <= 1'b0;
       track_class_r <= '0;
       overrun_r     <= 1'b0;
     end else begin
-      exp_started_r <= pop_express;
-      overrun_r     <= overrun;
-      if (pop_express) begin
+      overrun_r <= overrun;
+      if (express_r) begin
         track_r       <= 1'b1;
         flagged_r     <= 1'b0;
-        track_class_r <= pop_class;
+        track_class_r <= pop_class_r;
       end else begin
         // Drop the frame once the channel is idle again
         if (!i_mm_exp_busy && !exp_started_r) begin
@@ -116,22 +176,51 @@ module sag_tx_sel
   assign o_overrun = overrun_r;
 
 `ifndef SYNTHESIS
+  // Keep the decision inputs for checks in the cycle of the pop
+  logic       live_d;
+  logic [7:0] valid_d;
+  logic [7:0] gate_d;
+  logic [7:0] express_d;
+  logic       hold_d;
+  logic       exp_busy_d;
+  logic       pre_busy_d;
+  logic [7:0] popped_d;
+
+  always_ff @(posedge i_clk) begin
+    live_d     <= i_rst_n;
+    valid_d    <= head_valid_r;
+    gate_d     <= i_gate;
+    express_d  <= i_express;
+    hold_d     <= i_hold;
+    exp_busy_d <= i_mm_exp_busy;
+    pre_busy_d <= i_mm_pre_busy;
+    popped_d   <= popped_r;
+  end
+
   a_pop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_q_pop));
+  a_express_with_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_express |-> o_q_pop != '0);
+  a_pop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_q_pop & (popped_r | popped_d)) == '0);
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_q_pop & ~i_q_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_d |-> (o_q_pop & ~valid_d) == '0);
   a_pop_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_q_pop & ~i_gate) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_d |-> (o_q_pop & ~gate_d) == '0);
   a_express_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_q_pop != '0 |-> o_tx_express == ((o_q_pop & i_express) != '0));
+    live_d && o_q_pop != '0 |-> o_tx_express == ((o_q_pop & express_d) != '0));
   a_express_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_express |=> !o_tx_express);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_express |=> !o_tx_express ##1 !o_tx_express);
   a_express_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_express |-> !i_mm_exp_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_d && o_tx_express |-> !exp_busy_d);
+  a_pre_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_q_pop != '0 && !o_tx_express |=> o_q_pop == '0 || o_tx_express);
   a_pre_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_q_pop != '0 && !o_tx_express |-> !i_hold && !i_mm_pre_busy);
+    live_d && o_q_pop != '0 && !o_tx_express |-> !hold_d && !pre_busy_d);
   for (genvar c = 0; c < CLASSES; c++) begin : g_chk
     a_len_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,6 +23,7 @@ module tb_qm_model
     int     instance_index;
     int     slot;
     longint ready_cycle;
+    int     id;
   } frame_t;
 
   frame_t      queues[8][$];
@@ -38,13 +39,29 @@ module tb_qm_model
   int unsigned bad_pops;
   int unsigned pops;
   longint      cycle;
+  int          next_id;
+
+  // Head shown in this cycle and in the two before it, -1 for none
+  int          shown_id[8];
+  int          shown_id_1[8];
+  int          shown_id_2[8];
 
   initial begin
     o_q_valid = '0;
     o_q_len = '0;
     cycle = 0;
+    next_id = 0;
     foreach (keep_full[c]) keep_full[c] = 0;
+    forget_shown();
   end
+
+  function automatic void forget_shown();
+    foreach (shown_id[c]) begin
+      shown_id[c] = -1;
+      shown_id_1[c] = -1;
+      shown_id_2[c] = -1;
+    end
+  endfunction
 
   function automatic int slot_distance(int from, int to);
     return (to - from + int'(SLOTS)) % int'(SLOTS);
@@ -60,6 +77,7 @@ module tb_qm_model
     f.instance_index = -1;
     f.slot = -1;
     f.ready_cycle = cycle;
+    f.id = next_id++;
     queues[cls].push_back(f);
   endfunction
 
@@ -73,6 +91,7 @@ module tb_qm_model
     f.stream = stream;
     f.instance_index = instance_index;
     f.slot = slot;
+    f.id = next_id++;
     distance = slot_distance(slot, int'(i_cur_slot));
     if (i_cur_slot_valid && distance == 0) begin
       f.ready_cycle = cycle;
@@ -95,6 +114,7 @@ module tb_qm_model
     foreach (queues[c]) queues[c].delete();
     held.delete();
     foreach (keep_full[c]) keep_full[c] = 0;
+    forget_shown();
   endfunction
 
   // Pop, release and discard frames
@@ -109,14 +129,23 @@ module tb_qm_model
     end
     for (int c = 0; c < 8; c++) begin
       if (!i_q_pop[c]) continue;
-      if (!o_q_valid[c] || queues[c].size() == 0) begin
+      if (queues[c].size() == 0) begin
         bad_pops++;
         $error("qm%0d: pop of empty class %0d", PORT, c);
       end else begin
+        if (queues[c][0].id != shown_id_2[c]) begin
+          bad_pops++;
+          $error("qm%0d: pop of class %0d is not for the head shown two cycles before", PORT, c);
+        end
         popped.push_back(queues[c].pop_front());
         pop_cycles.push_back(cycle);
         pops++;
       end
+    end
+
+    foreach (shown_id[c]) begin
+      shown_id_2[c] = shown_id_1[c];
+      shown_id_1[c] = shown_id[c];
     end
 
     for (int i = held.size() - 1; i >= 0; i--) begin
@@ -148,11 +177,16 @@ module tb_qm_model
     end
   end
 
-  // Present queue heads
+  // Present queue heads. A scheduled head is withdrawn two cycles before its discard, because
+  // a pop starts the head shown two cycles before it.
   always @(negedge i_clk) begin
     for (int c = 0; c < 8; c++) begin
-      o_q_valid[c] <= queues[c].size() > 0;
-      o_q_len[c] <= queues[c].size() > 0 ? BYTES_W'(queues[c][0].bytes) : '0;
+      automatic bit present = queues[c].size() > 0;
+      automatic bit withdrawn = present && queues[c][0].scheduled
+          && cycle - queues[c][0].ready_cycle > longint'(int'(guard_ns * 1000 / 1876) - 2);
+      o_q_valid[c] <= present && !withdrawn;
+      o_q_len[c] <= present ? BYTES_W'(queues[c][0].bytes) : '0;
+      shown_id[c] = (present && !withdrawn) ? queues[c][0].id : -1;
     end
   end
 

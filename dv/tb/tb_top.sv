@@ -111,6 +111,8 @@ module tb_top;
     .o_valid(ptp_valid)
   );
 
+  // The port models share the block reset and ignore its outputs while it is low, because an
+  // output flop keeps its value until the first edge in reset
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     tb_qm_model #(
       .PORT(p)
@@ -118,7 +120,7 @@ module tb_top;
       .i_clk           (clk),
       .i_cur_slot      (cur_slot),
       .i_cur_slot_valid(cur_slot_valid),
-      .i_q_pop         (q_pop[p]),
+      .i_q_pop         (q_pop[p] & {8{rst_n}}),
       .o_q_valid       (q_valid[p]),
       .o_q_len         (q_len[p])
     );
@@ -129,7 +131,7 @@ module tb_top;
       .i_clk      (clk),
       .i_now_ns   (now_ns[p]),
       .o_req_valid(flt_req_valid[p]),
-      .i_req_ready(flt_req_ready[p]),
+      .i_req_ready(flt_req_ready[p] && rst_n),
       .o_req      (flt_req[p])
     );
 
@@ -137,7 +139,7 @@ module tb_top;
       .PORT(p)
     ) u_mm (
       .i_clk       (clk),
-      .i_q_pop     (q_pop[p]),
+      .i_q_pop     (q_pop[p] & {8{rst_n}}),
       .i_q_len     (q_len[p]),
       .i_tx_express(tx_express[p]),
       .i_hold      (hold[p]),

@@ -19,6 +19,7 @@ module tb_tx_sel;
   logic                     hold;
   logic [15:0]              close_sched;
   logic [15:0]              close_other;
+  logic [ 7:0]              next_inc;
   logic [ 7:0]              sched;
   logic [ 7:0]              express;
   logic [ 7:0]              q_valid;
@@ -36,6 +37,7 @@ module tb_tx_sel;
       .i_hold       (hold),
       .i_close_sched(close_sched),
       .i_close_other(close_other),
+      .i_next_inc   (next_inc),
       .i_sched      (sched),
       .i_express    (express),
       .i_q_valid    (q_valid),
@@ -50,37 +52,49 @@ module tb_tx_sel;
   initial clk = 1'b0;
   always #(PERIOD_PS / 2) clk = !clk;
 
-  // Reference model state
+  // Reference model state, pipelined as the specification states: heads registered, the
+  // decision taken one cycle before the pop
   int unsigned       errors;
   int unsigned       cycles;
   int unsigned       n_exp_pops;
   int unsigned       n_pre_pops;
   int unsigned       n_overruns;
   int unsigned       n_fit_refused;
+  int unsigned       n_stale_refused;
+  bit          [7:0] m_head_valid;
+  int unsigned       m_head_wire[8];
+  int unsigned       m_inc;
+  bit          [7:0] m_pop;
+  bit                m_exp;
+  bit          [7:0] m_popped;
   bit                m_exp_prev;
   bit                m_in_flight;
   bit                m_reported;
   logic        [2:0] m_class;
   bit                m_overrun_due;
 
-  // Expected selection of this cycle
+  // Time until close in the cycle of the pop
+  function automatic int unsigned close_at_pop(int c);
+    int unsigned close = sched[c] ? 32'(close_sched) : 32'(close_other);
+    return (close > m_inc) ? close - m_inc : 0;
+  endfunction
+
+  // Selection decided in this cycle for the next one
   function automatic void model_pick(output logic [7:0] pop, output bit is_exp);
-    int unsigned wire_ns;
-    int unsigned limit;
+    bit [7:0] fresh = ~(m_pop | m_popped);
     pop = '0;
     is_exp = 0;
     for (int c = 7; c >= 0; c--) begin
-      wire_ns = 8 * (int'(q_len[c]) + 20);
-      limit   = sched[c] ? 32'(close_sched) : 32'(close_other);
-      if (q_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp_prev
-          && wire_ns <= limit) begin
+      if (m_head_valid[c] && fresh[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp
+          && !m_exp_prev && m_head_wire[c] <= close_at_pop(c)) begin
         pop[c] = 1'b1;
         is_exp = 1;
         return;
       end
     end
     for (int c = 7; c >= 0; c--) begin
-      if (q_valid[c] && gate[c] && !express[c] && !hold && !mm_pre_busy) begin
+      if (m_head_valid[c] && fresh[c] && gate[c] && !express[c] && !hold && !mm_pre_busy
+          && !(m_pop != 0 && !m_exp)) begin
         pop[c] = 1'b1;
         return;
       end
@@ -89,12 +103,17 @@ module tb_tx_sel;
 
   // Compare just before each rising edge and advance the model
   always begin
-    logic [7:0] exp_pop;
-    bit         exp_is_exp;
+    logic [7:0] next_pop;
+    bit         next_exp;
     bit         exp_overrun_now;
     @(negedge clk);
     #(PERIOD_PS / 2 - 50);
     if (!rst_n) begin
+      m_head_valid  <= '0;
+      m_inc         <= 0;
+      m_pop         <= '0;
+      m_exp         <= 0;
+      m_popped      <= '0;
       m_exp_prev    <= 0;
       m_in_flight   <= 0;
       m_reported    <= 0;
@@ -102,43 +121,50 @@ module tb_tx_sel;
       m_overrun_due <= 0;
     end else begin
       cycles++;
-      model_pick(exp_pop, exp_is_exp);
-      if (q_pop !== exp_pop || (exp_pop != 0 && tx_express !== exp_is_exp)) begin
+      if (q_pop !== m_pop || (m_pop != 0 && tx_express !== m_exp) || (m_pop == 0 && tx_express)) begin
         errors++;
-        $display("gate %b valid %b exp %b sched %b cs %0d co %0d busy %b lens %p", gate, q_valid,
-                 express, sched, close_sched, close_other, mm_exp_busy, q_len);
+        $display("gate %b valid %b exp %b sched %b cs %0d co %0d inc %0d busy %b", gate,
+                 m_head_valid, express, sched, close_sched, close_other, m_inc, mm_exp_busy);
         $error("cycle %0d: pop %b express %b, model %b express %b", cycles, q_pop, tx_express,
-               exp_pop, exp_is_exp);
+               m_pop, m_exp);
       end
       if (overrun !== m_overrun_due) begin
         errors++;
         $error("cycle %0d: overrun %b, model %b", cycles, overrun, m_overrun_due);
       end
-      for (int c = 0; c < 8; c++) begin
-        if (q_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp_prev
-            && 8 * (int'(q_len[c]) + 20) > (sched[c] ? 32'(close_sched) : 32'(close_other))) begin
-          n_fit_refused++;
-        end
-      end
-      if (exp_pop != 0) begin
-        if (exp_is_exp) n_exp_pops++;
+      if (m_pop != 0) begin
+        if (m_exp) n_exp_pops++;
         else n_pre_pops++;
       end
       if (m_overrun_due) n_overruns++;
 
+      model_pick(next_pop, next_exp);
+      for (int c = 0; c < 8; c++) begin
+        if (m_head_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp && !m_exp_prev) begin
+          if (m_pop[c] || m_popped[c]) n_stale_refused++;
+          else if (m_head_wire[c] > close_at_pop(c)) n_fit_refused++;
+        end
+      end
+
       // A frame in flight overruns when its gate is shut while the channel is busy
       exp_overrun_now = m_in_flight && !m_reported && mm_exp_busy && !gate[m_class];
       m_overrun_due <= exp_overrun_now;
-      m_exp_prev <= exp_is_exp;
-      if (exp_is_exp) begin
+      if (m_exp) begin
         m_in_flight <= 1;
         m_reported  <= 0;
-        for (int c = 0; c < 8; c++) if (exp_pop[c]) m_class <= c;
+        for (int c = 0; c < 8; c++) if (m_pop[c]) m_class <= c;
       end else begin
         if (!mm_exp_busy && !m_exp_prev) m_in_flight <= 0;
         if (exp_overrun_now) m_reported <= 1;
       end
+      m_exp_prev <= m_exp;
+      m_popped   <= m_pop;
+      m_pop      <= next_pop;
+      m_exp      <= next_exp;
     end
+    for (int c = 0; c < 8; c++) m_head_wire[c] <= 8 * (int'(q_len[c]) + 20);
+    m_head_valid <= rst_n ? q_valid : '0;
+    m_inc        <= rst_n ? int'(next_inc) : 0;
   end
 
   // Stimulus helpers
@@ -147,6 +173,7 @@ module tb_tx_sel;
     hold        = 1'b0;
     close_sched = 16'hFFFF;
     close_other = 16'hFFFF;
+    next_inc    = 8'd2;
     sched       = '0;
     express     = '0;
     q_valid     = '0;
@@ -159,7 +186,15 @@ module tb_tx_sel;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic expect_pop(logic [7:0] pop, bit is_exp, string what);
+  // Let the pipeline drain with no head valid
+  task automatic flush();
+    q_valid = '0;
+    step(4);
+  endtask
+
+  // Heads set after a falling edge are popped two cycles later
+  task automatic expect_pop(logic [7:0] pop, bit is_exp, string what, int after = 2);
+    step(after);
     #1;
     if (q_pop !== pop || (pop != 0 && tx_express !== is_exp)) begin
       errors++;
@@ -169,60 +204,77 @@ module tb_tx_sel;
 
   task automatic test_length_limit();
     int unsigned lens[4] = '{64, 65, 1000, 1522};
-    $display("length_limit: exact limit on scheduled and other close times");
+    int unsigned incs[2] = '{1, 3};
+    $display("length_limit: exact limit on scheduled and other close times at the pop");
     foreach (lens[i]) begin
-      idle_inputs();
-      express = 8'hC0;
-      sched   = 8'h80;
-      gate    = 8'hFF;
-      q_len[7] = 11'(lens[i]);
-      q_len[6] = 11'(lens[i]);
+      foreach (incs[j]) begin
+        automatic int unsigned wire_ns = 8 * (lens[i] + 20);
+        idle_inputs();
+        next_inc = 8'(incs[j]);
+        express  = 8'hC0;
+        sched    = 8'h80;
+        gate     = 8'hFF;
+        q_len[7] = 11'(lens[i]);
+        q_len[6] = 11'(lens[i]);
+        step(1);
 
-      // Scheduled class against the scheduled close time
-      q_valid = 8'h80;
-      close_sched = 16'(8 * (lens[i] + 20));
-      close_other = 16'd0;
-      expect_pop(8'h80, 1, $sformatf("len %0d at the limit", lens[i]));
-      step(2);
-      close_sched = 16'(8 * (lens[i] + 20) - 1);
-      expect_pop(8'h00, 0, $sformatf("len %0d one ns short", lens[i]));
-      step(2);
+        // Scheduled class against the scheduled close time
+        close_sched = 16'(wire_ns + incs[j]);
+        close_other = 16'd0;
+        q_valid = 8'h80;
+        expect_pop(8'h80, 1, $sformatf("len %0d inc %0d at the limit", lens[i], incs[j]));
+        flush();
+        close_sched = 16'(wire_ns + incs[j] - 1);
+        q_valid = 8'h80;
+        expect_pop(8'h00, 0, $sformatf("len %0d inc %0d one ns short", lens[i], incs[j]));
+        flush();
 
-      // Unscheduled express class against the other close time
-      q_valid = 8'h40;
-      close_sched = 16'd0;
-      close_other = 16'(8 * (lens[i] + 20));
-      expect_pop(8'h40, 1, $sformatf("len %0d other at the limit", lens[i]));
-      step(2);
-      close_other = 16'(8 * (lens[i] + 20) - 1);
-      expect_pop(8'h00, 0, $sformatf("len %0d other one ns short", lens[i]));
-      step(2);
+        // Unscheduled express class against the other close time
+        close_sched = 16'd0;
+        close_other = 16'(wire_ns + incs[j]);
+        q_valid = 8'h40;
+        expect_pop(8'h40, 1, $sformatf("len %0d inc %0d other at the limit", lens[i], incs[j]));
+        flush();
+        close_other = 16'(wire_ns + incs[j] - 1);
+        q_valid = 8'h40;
+        expect_pop(8'h00, 0, $sformatf("len %0d inc %0d other one ns short", lens[i], incs[j]));
+        flush();
+      end
     end
   endtask
 
   task automatic test_express_vs_pre();
-    $display("express_vs_pre: express wins, preemptable follows, no back-to-back express");
+    $display("express_vs_pre: express wins, preemptable follows, popped heads wait");
     idle_inputs();
     express = 8'h80;
     sched   = 8'h80;
     gate    = 8'hFF;
     q_valid = 8'h81;
     expect_pop(8'h80, 1, "express over preemptable");
-    step(1);
-    expect_pop(8'h01, 0, "preemptable in the cycle after the express start");
-    step(1);
-    expect_pop(8'h80, 1, "express again after a gap");
-    step(1);
+    expect_pop(8'h01, 0, "preemptable in the cycle after the express start", 1);
+    expect_pop(8'h00, 0, "no express in the two cycles after one, preemptable popped", 1);
+    expect_pop(8'h80, 1, "express again once its head is new", 1);
+    expect_pop(8'h01, 0, "preemptable three cycles after its last pop", 1);
+    expect_pop(8'h00, 0, "nothing while both heads are old", 1);
+    flush();
+
+    // Preemptable frames alone, one every three cycles
+    q_valid = 8'h01;
+    expect_pop(8'h01, 0, "preemptable alone");
+    expect_pop(8'h00, 0, "no preemptable in the next cycle", 1);
+    expect_pop(8'h00, 0, "popped head not yet new", 1);
+    expect_pop(8'h01, 0, "preemptable with its new head", 1);
+    flush();
+
+    // Busy channels
+    q_valid = 8'h81;
     mm_exp_busy = 1'b1;
     expect_pop(8'h01, 0, "preemptable while express busy");
-    step(1);
-    expect_pop(8'h01, 0, "preemptable while express stays busy");
     mm_pre_busy = 1'b1;
-    expect_pop(8'h00, 0, "nothing while both busy");
-    step(1);
+    expect_pop(8'h00, 0, "nothing while both busy", 3);
     mm_exp_busy = 1'b0;
-    expect_pop(8'h80, 1, "express once idle");
-    step(1);
+    expect_pop(8'h80, 1, "express in the cycle after the channel is idle", 1);
+    flush();
   endtask
 
   task automatic test_hold();
@@ -230,22 +282,21 @@ module tb_tx_sel;
     idle_inputs();
     express = 8'h20;
     gate    = 8'hFF;
-    q_valid = 8'h13;
     hold    = 1'b1;
+    q_valid = 8'h13;
     expect_pop(8'h00, 0, "preemptable held");
-    step(1);
+    expect_pop(8'h00, 0, "preemptable still held", 3);
     q_valid = 8'h33;
     expect_pop(8'h20, 1, "express under hold");
-    step(1);
-    expect_pop(8'h00, 0, "held after the express start");
+    q_valid = 8'h13;
     hold = 1'b0;
-    expect_pop(8'h10, 0, "preemptable after release");
-    step(1);
+    expect_pop(8'h10, 0, "preemptable in the cycle after release", 1);
+    flush();
     gate = 8'hEF;
+    q_valid = 8'h33;
     expect_pop(8'h20, 1, "express with class 4 closed");
-    step(1);
-    expect_pop(8'h02, 0, "closed gate skips class 4");
-    step(1);
+    expect_pop(8'h02, 0, "closed gate skips class 4", 1);
+    flush();
   endtask
 
   task automatic test_overrun();
@@ -256,8 +307,8 @@ module tb_tx_sel;
     gate    = 8'hFF;
     q_valid = 8'h40;
     expect_pop(8'h40, 1, "express start");
-    step(1);
     q_valid = 8'h00;
+    step(1);
     mm_exp_busy = 1'b1;
     step(3);
     gate = 8'hBF;
@@ -268,13 +319,13 @@ module tb_tx_sel;
     step(3);
     mm_exp_busy = 1'b0;
     gate = 8'hFF;
-    step(2);
+    step(4);
 
     // Second frame ends before the gate closes
     q_valid = 8'h40;
     expect_pop(8'h40, 1, "second express start");
-    step(1);
     q_valid = 8'h00;
+    step(1);
     mm_exp_busy = 1'b1;
     step(4);
     mm_exp_busy = 1'b0;
@@ -290,17 +341,16 @@ module tb_tx_sel;
     for (int c = 7; c >= 0; c--) begin
       q_valid = 8'hFF >> (7 - c);
       expect_pop(8'(1 << c), 0, $sformatf("preemptable class %0d", c));
-      step(1);
+      flush();
     end
     express = 8'h0F;
-    q_valid = 8'h0F;
-    close_other = 16'd700;
+    close_other = 16'd702;
     q_len = '{default: 11'd64};
     q_len[3] = 11'd100;
+    q_valid = 8'h0F;
     expect_pop(8'h04, 1, "class 3 too long, class 2 fits");
-    step(1);
-    expect_pop(8'h00, 0, "no express in the next cycle");
-    step(1);
+    expect_pop(8'h00, 0, "no express in the next cycle", 1);
+    flush();
   endtask
 
   task automatic test_random(int unsigned n);
@@ -314,6 +364,7 @@ module tb_tx_sel;
       express     = sched | 8'($urandom & $urandom);
       close_sched = 16'($urandom % 14000);
       close_other = ($urandom % 8 == 0) ? 16'hFFFF : 16'($urandom % 14000);
+      next_inc    = 8'(1 + $urandom % 3);
       q_valid     = 8'($urandom);
       for (int c = 0; c < 8; c++) begin
         int unsigned len;
@@ -343,6 +394,7 @@ module tb_tx_sel;
     n_pre_pops = 0;
     n_overruns = 0;
     n_fit_refused = 0;
+    n_stale_refused = 0;
     void'($urandom(seed));
     $display("tb_tx_sel: test %s seed %0d", test, seed);
     idle_inputs();
@@ -364,14 +416,14 @@ module tb_tx_sel;
     endcase
     step(2);
     $display(
-        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length",
-        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused);
+        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by a popped head",
+        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_stale_refused);
     if (errors == 0 && test == "overrun" && n_overruns != 1) begin
       errors++;
       $error("overrun: %0d pulses, wanted 1", n_overruns);
     end
     if (errors == 0 && test == "random" && (n_exp_pops == 0 || n_pre_pops == 0
-        || n_overruns == 0 || n_fit_refused == 0)) begin
+        || n_overruns == 0 || n_fit_refused == 0 || n_stale_refused == 0)) begin
       errors++;
       $error("random: a case was never reached");
     end
