@@ -11,7 +11,7 @@ REDUCED := -GPORTS=2 -GSTREAMS=16
 
 include tools/tools.mk
 
-.PHONY: all lint test elab coverage formal mutants synth equiv clean
+.PHONY: all lint test elab coverage formal mutants synth io-paths equiv clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ mutants:
 # Synthesize the full-size design at the slow corner
 synth:
 	$(SYNTH) $(BUILD)/synth
+
+# Check that no path runs from an input port to an output port of the netlist
+io-paths: synth
+	NETLIST=$(BUILD)/synth/sag_top.v sta -no_splash -exit syn/io_paths.tcl
 
 # Prove the synthesized netlist equal to the RTL
 equiv:
