@@ -56,9 +56,13 @@ Clock and reset
 ---------------
 
 The block has one clock, ``i_clk`` (533 MHz, 1.876 ns), and one synchronous
-active-low reset, ``i_rst_n``, which covers the whole block. While
-``i_rst_n`` is low, ``o_pready`` is low and every filter channel's
-``o_flt_req_ready`` is low, so no transfer is accepted. After reset
+active-low reset, ``i_rst_n``, which covers the whole block. Every output
+takes its reset value at the first rising edge of ``i_clk`` at which
+``i_rst_n`` is low, and keeps it until reset ends. From that edge on,
+``o_pready``, ``o_q_pop`` and every filter channel's ``o_flt_req_ready`` are
+low, so no transfer is accepted and no frame is started. The queue manager,
+the MAC merge sublayer and the APB master are reset with the block, so they
+must ignore the outputs in a cycle in which ``i_rst_n`` is low. After reset
 every control register holds its reset value, no schedule is active, each
 port drives its default gate-state register with hold released, and an APB
 transfer is accepted in the first cycle after ``i_rst_n`` rises. RAM contents
@@ -70,7 +74,12 @@ Top-level ports
 ---------------
 
 Packed types are defined in ``sag_pkg``. ``[P]`` marks a packed array with one
-element per port.
+element per port. Every output of ``sag_top`` is driven by a flop, and no
+combinational path runs from an input port to an output port, so the
+neighbouring blocks see a full clock cycle minus their own delays on every
+port. ``make io-paths`` checks this on the synthesized netlist. The one
+exception is ``o_flt_req_ready``, which is still formed from the filter
+arbiter's state and ``i_rst_n`` in the cycle (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +167,7 @@ element per port.
    * - ``o_q_pop``
      - out
      - [P] 8
-     - one-hot, starts the head frame of that class
+     - one-hot, starts the head frame of that class shown two cycles before
    * - ``o_tx_express``
      - out
      - [P] 1
@@ -196,11 +205,27 @@ APB4 access
 -----------
 
 Every register is 32 bits wide. A write with ``i_pstrb`` other than ``4'hf``
-completes with ``o_pslverr`` and changes nothing. Register accesses complete
-without wait states. Accesses to the descriptor window and writes to
-``RB_ADDR`` insert wait states, at most 8 for the descriptor window and at
-most 40 for ``RB_ADDR``. A refused access completes with ``o_pslverr``,
-changes nothing, and writes its reason to ``APB_ERR``.
+completes with ``o_pslverr`` and changes nothing. The block takes a transfer
+in its setup phase and drives ``o_pready``, ``o_pslverr`` and ``o_prdata``
+from flops.
+
+.. list-table:: APB access latency
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+   * - register read or write, refused access
+     - 0
+   * - cancel (``COMMIT`` write with mode 3 and full strobes)
+     - exactly 1
+   * - descriptor window
+     - at most 8
+   * - ``RB_ADDR`` write with a known target
+     - at most 40
+
+A read returns the register value of the setup phase. A write takes effect
+at the end of the setup phase. A refused access completes with
+``o_pslverr``, changes nothing, and writes its reason to ``APB_ERR``.
 
 .. list-table:: APB refusal reasons (``APB_ERR``)
    :header-rows: 1
@@ -880,7 +905,7 @@ is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
 Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
 and looks up the active entry on every port. The gates and hold hold their
 state until it ends, and both times until close read zero meanwhile, so no
-express frame starts. It ends at most 64 cycles after the step appears at the input, so
+express frame is chosen. It ends at most 64 cycles after the step appears at the input, so
 every edge is back in its exact cycle within two slots. ``STATUS.synced``
 is set while no resynchronization is in progress and time is valid or in
 holdover.
@@ -908,16 +933,43 @@ Transmission selection
 Each port starts at most one frame per cycle by raising one bit of
 ``o_q_pop``, and ``o_tx_express`` says whether it goes to the express
 channel. A class is express when its bit in ``PORT_CFG.express`` is set.
-An express frame of class c starts when its queue head is valid, its gate is
-open, ``i_mm_exp_busy`` is low, no express frame was started in the previous
-cycle, and ``8 * (bytes + 20)`` ns is at most the time until its gate closes.
-The highest such class starts. A preemptable frame starts when its gate is
-open, ``o_hold`` is low, ``i_mm_pre_busy`` is low and no express frame starts
-in that cycle, highest class first. A preemptable frame needs no length check
-because hold preempts it. When the gate of the class of an express frame in
+Selection is pipelined. The queue heads (``i_q_valid``, ``i_q_len``) of cycle
+k - 2 are registered, the frame is chosen in cycle k - 1 from them and from
+the gate states, hold, time until close and MAC merge busy signals of cycle
+k - 1, and ``o_q_pop`` and ``o_tx_express`` rise in cycle k from a register.
+The conditions below are those of cycle k - 1 for a pop in cycle k.
+
+An express frame of class c starts when its head was valid, its gate is
+open, ``i_mm_exp_busy`` is low, no express frame was started in the two
+cycles before cycle k, and ``8 * (bytes + 20)`` ns is at most the time until
+its gate closes as it stands in cycle k. That time is the time until close
+of cycle k - 1 less the length in ns of cycle k - 1, so the length check is
+exact at the cycle of the pop. The highest such class starts. A preemptable
+frame starts when its head was valid, its gate is open, ``o_hold`` is low,
+``i_mm_pre_busy`` is low, no preemptable frame was started in cycle k - 1
+and no express frame starts in cycle k, highest class first. A preemptable
+frame needs no length check because hold preempts it. A class popped in
+cycle k - 1 or k - 2 is not popped in cycle k, because its registered head is
+the one already started. When the gate of the class of an express frame in
 progress closes while ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts.
 In the safe state and before the first switch, the length check uses the time
 until the default or safe gates change, which is unbounded.
+
+Note that the gates of cycle k can differ from those the decision saw only
+where the time until close does not cover it: at the entry into the safe
+state, and for a preemptable class, whose gate can close in cycle k while
+hold keeps the MAC merge sublayer from starting it.
+
+The queue manager must keep to this handshake:
+
+* A pop in cycle k removes the head that ``i_q_valid`` and ``i_q_len``
+  showed in cycle k - 2, at the end of cycle k, and the next head of that
+  class is shown from cycle k + 1.
+* A head is changed only by a pop. To discard a head that was not started in
+  time, the queue manager lowers ``i_q_valid`` of the class and removes the
+  frame two cycles later. A pop in those two cycles starts that frame. A
+  scheduled frame that must be discarded ``START_GUARD`` ns after its
+  eligibility slot is therefore withdrawn two cycles earlier.
 
 Frame dispatch and ingress filter
 ---------------------------------

@@ -54,6 +54,11 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - ``o_flt_req_ready`` is not driven by a flop
+     - The filter forms it in the cycle from its arbiter grant, its slot
+       phase, pending unblock and read-back requests, and ``i_rst_n``, so
+       ``make io-paths`` reports eight paths from ``i_rst_n`` to it and fails.
+       Every other output comes from a flop.
    * - A decided switch whose boundary passes during a resynchronization
      - The banks swap when the lookup starts rather than in the boundary
        cycle. Only the outputs after the recovery are checked.

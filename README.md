@@ -87,6 +87,7 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make formal` | reduced-size proofs (2 ports, 16 streams) |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
 | `make synth` | full-size synthesis at the slow corner |
+| `make io-paths` | synthesis, then a timing report that must find no path from an input port to an output port and no output driven by logic |
 | `make equiv` | proof that the full-size synthesized netlist equals the RTL, with the RAM macros compared at their pins |
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
@@ -103,12 +104,13 @@ figures are from seed 1.
 | Incremental add on that list | 8,000 cycles | 5,031 cycles | `make test`, `tb_top.commit_incremental` |
 | Edges exact again after a forward step (3.5 us across an edge, 8.5 us across the boundary) | two slots (273 cycles) | 43 cycles | `make test`, `tb_top.step_forward_edge`, `tb_top.step_boundary` |
 | Edges exact again after a 10 us backward step | two slots (273 cycles) | 0 cycles | `make test`, `tb_top.step_backward_edge`, `tb_top.step_boundary` |
-| Scheduled frames in their windows with a babbling port and full preemptable queues | all | 32 of 32, latest start 3 ns after the window start | `make test`, `tb_top.target_babble_flood` |
+| Scheduled frames in their windows with a babbling port and full preemptable queues | all | 32 of 32, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_flood` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35 | `make test`, `tb_top.target_babble_flood` |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Full-size synthesis, slow corner, 533 MHz | no negative slack | met with 33 ps to spare (layout estimate) | `make synth` |
-| Cells, registers, RAM macros | | 178,996 cells, 38,745 registers, 71 macros | `make synth` |
+| Full-size synthesis, slow corner, 533 MHz | no negative slack | met with 42 ps to spare (layout estimate) | `make synth` |
+| Cells, registers, RAM macros | | 187,531 cells, 41,215 registers, 71 macros | `make synth` |
 | Synthesized netlist equal to the RTL | proved | proved for the whole block (185,543 cells) in one run of 213 s | `make equiv` |
+| Outputs driven by a flop, paths from an input port to an output port | | every output but the eight `o_flt_req_ready` bits, which have one path each from `i_rst_n` | `make io-paths` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Reduced-size proofs | | 13 of 13 pass | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 97.8 % of branches | `make coverage FULL=1`, the same without the eight tests that `make coverage` leaves out |
