@@ -214,17 +214,20 @@ from flops.
 
    * - Access
      - Wait states
-   * - register read or write, refused access
+   * - register read or write, and any refused access other than a cancel
      - 0
-   * - cancel (``COMMIT`` write with mode 3 and full strobes)
+   * - cancel (``COMMIT`` write with mode 3 and full strobes), accepted or
+       refused with ``ERR_CANCEL``
      - exactly 1
    * - descriptor window
      - at most 8
    * - ``RB_ADDR`` write with a known target
      - at most 40
 
-A read returns the register value of the setup phase. A write takes effect
-at the end of the setup phase. A refused access completes with
+A read returns the register value of the setup phase. A register write
+takes effect at the end of the setup phase. A cancel is checked against the
+pending and decided state of the first cycle of its access phase and takes
+effect in that cycle, and its response follows in the next. A refused access completes with
 ``o_pslverr``, changes nothing, and writes its reason to ``APB_ERR``.
 
 .. list-table:: APB refusal reasons (``APB_ERR``)
