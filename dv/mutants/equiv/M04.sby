@@ -16,7 +16,7 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS sag_pkg.sv sag_ram_sp.sv fakeram_256x128.sv sag_regs_desc.sv sag_regs.sv sag_commit_seq.sv M04_harness.sv --top m04_top
+read_slang -D SYNTHESIS sag_pkg.sv sag_ram_sp.sv fakeram_256x128.sv sag_regs_desc.sv sag_regs_file.sv sag_regs.sv sag_commit_seq.sv M04_harness.sv --top m04_top
 hierarchy -top m04_top
 # Free every undriven net before prep, which would fold it to a constant
 setundef -undriven -anyseq
@@ -27,6 +27,7 @@ rtl/sag_pkg.sv
 rtl/sag_ram_sp.sv
 dv/ram_models/fakeram_256x128.sv
 rtl/sag_regs_desc.sv
+rtl/sag_regs_file.sv
 rtl/sag_regs.sv
 rtl/sag_commit_seq.sv
 dv/mutants/equiv/M04_harness.sv
