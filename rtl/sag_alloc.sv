@@ -85,6 +85,7 @@ module sag_alloc
   logic                  cmd_set;
   logic [     PORTS-1:0] lane_busy;
   logic [     PORTS-1:0] lane_found;
+  logic [   STREAMS-1:0] copy_streams;
 
   sag_alloc_seq #(
       .PORTS  (PORTS),
@@ -131,6 +132,7 @@ module sag_alloc
       .o_set             (cmd_set),
       .i_lane_busy       (lane_busy),
       .i_lane_found      (lane_found),
+      .o_copy            (copy_streams),
       .o_placed          (o_placed),
       .o_unplaced        (o_unplaced),
       .o_stale           (o_stale)
@@ -158,7 +160,7 @@ module sag_alloc
         .i_rest     (cmd_rest),
         .i_rec_addr (cmd_rec_addr),
         .i_set      (cmd_set),
-        .i_placed   (o_placed),
+        .i_copy     (copy_streams),
         .o_busy     (lane_busy[p]),
         .o_found    (lane_found[p]),
         .i_cmp_en   (i_cmp_occ_en[p]),

@@ -28,7 +28,7 @@ module sag_alloc_lane
     input logic [           4:0] i_rest,
     input logic [     REC_W-1:0] i_rec_addr,
     input logic                  i_set,
-    input logic [   STREAMS-1:0] i_placed,
+    input logic [   STREAMS-1:0] i_copy,
 
     // Status
     output logic o_busy,
@@ -261,7 +261,7 @@ module sag_alloc_lane
     end
   end
 
-  // Align walks the records of placed streams only
+  // Align walks the records of placed streams whose banks differ
   assign align_stream = align_addr_r[REC_W-1:INST_W];
   assign align_last_stream = align_stream == IDX_W'(STREAMS - 1);
 
@@ -520,7 +520,7 @@ module sag_alloc_lane
       if (state_r == LS_IDLE && i_align) begin
         align_issue_r <= 1'b1;
       end else if (state_r == LS_ALIGN && align_issue_r) begin
-        if (!i_placed[align_stream]) begin
+        if (!i_copy[align_stream]) begin
           align_issue_r <= !align_last_stream;
         end else if (i_act_gnt) begin
           align_wr_r    <= 1'b1;
@@ -534,7 +534,7 @@ module sag_alloc_lane
     if (state_r == LS_IDLE) begin
       align_addr_r <= '0;
     end else if (state_r == LS_ALIGN && align_issue_r) begin
-      if (!i_placed[align_stream]) begin
+      if (!i_copy[align_stream]) begin
         align_addr_r <= {align_stream + 1'b1, INST_W'(0)};
       end else if (i_act_gnt) begin
         align_addr_r <= align_addr_r + 1'b1;
@@ -545,7 +545,7 @@ module sag_alloc_lane
     end
   end
 
-  assign o_act_en   = state_r == LS_ALIGN && align_issue_r && i_placed[align_stream];
+  assign o_act_en   = state_r == LS_ALIGN && align_issue_r && i_copy[align_stream];
   assign o_act_addr = align_addr_r;
 
   // Shadow record port

@@ -69,6 +69,9 @@ module sag_alloc_seq
     input  logic [     PORTS-1:0] i_lane_busy,
     input  logic [     PORTS-1:0] i_lane_found,
 
+    // Placed streams whose records the align step copies
+    output logic [STREAMS-1:0] o_copy,
+
     // Placement state
     output logic [STREAMS-1:0] o_placed,
     output logic [STREAMS-1:0] o_unplaced,
@@ -187,6 +190,7 @@ module sag_alloc_seq
 
   // Flags
   logic       [   STREAMS-1:0] placed_r;
+  logic       [   STREAMS-1:0] changed_r;
   logic       [   STREAMS-1:0] unplaced_r;
   logic                        stale_r;
   logic                        aligned_r;
@@ -536,6 +540,20 @@ module sag_alloc_seq
     end
   end
 
+  // Streams whose shadow records may differ from the active ones. Placement writes the shadow
+  // records of its streams, and an align leaves both banks equal.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      changed_r <= '1;
+    end else if (state_r == SQ_ALIGN_WAIT && all_idle) begin
+      changed_r <= '0;
+    end else if (state_r == SQ_STREAM_END) begin
+      changed_r[stream_r] <= 1'b1;
+    end
+  end
+
+  assign o_copy = placed_r & changed_r;
+
   // Failure report
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -621,6 +639,13 @@ module sag_alloc_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SQ_IDLE && i_place_start && i_place_mode == MODE_REMOVE)
       |-> placed_r[i_place_index]);
+
+  // The streams to copy hold still while the lanes align
+  a_copy_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SQ_ALIGN_WAIT && !all_idle) |-> $stable(
+      o_copy
+  ));
 
   // The generator never overruns its buffer
   a_gen_buffer :

@@ -174,6 +174,35 @@ module tb_alloc;
     if (u_dut.g_lane[0].u_lane.i_place) stat_places++;
   end
 
+  // Records that lane 0 copies in an align, against the streams written since the last one
+  int stat_copies;
+  bit rec_changed[STREAMS];
+  bit align_due;
+
+  always @(posedge clk) begin
+    if (act_en[0] && act_gnt[0]) stat_copies++;
+  end
+
+  function automatic int expected_copies();
+    int n;
+    n = 0;
+    if (!align_due) return 0;
+    for (int i = 0; i < STREAMS; i++) n += (m.placed[i] && rec_changed[i]) ? MAX_INST : 0;
+    return n;
+  endfunction
+
+  task automatic check_copies(string what, int expected);
+    $display("  %s: align copied %0d records on lane 0, expected %0d", what, stat_copies, expected);
+    if (stat_copies != expected) begin
+      $error("%s: align copied %0d records, expected %0d", what, stat_copies, expected);
+      errors++;
+    end
+    if (align_due) begin
+      foreach (rec_changed[i]) rec_changed[i] = 1'b0;
+      align_due = 1'b0;
+    end
+  endtask
+
   task automatic report_stats(string what, int cycles);
     $display("  %s: lane 0 read %0d words for %0d searches and %0d windows", what, stat_words,
              stat_searches, stat_places);
@@ -389,6 +418,8 @@ module tb_alloc;
     pulse(place_start);
     wait_for(W_PLACE, cycles);
     cycles++;
+    foreach (rec_changed[i]) rec_changed[i] = 1'b1;
+    align_due  = 1'b1;
     model_desc = desc_mem;
     first_fail = m.full(sort_list, model_desc);
     if (place_fail !== (first_fail >= 0) || (first_fail >= 0 && int'(place_fail_index) != first_fail)) begin
@@ -423,14 +454,20 @@ module tb_alloc;
       end
     end
     pulse(swapped);
+    align_due = 1'b1;
   endtask
 
   task automatic do_add(int idx, output bit ok, output int cycles);
+    int copies;
+    copies      = expected_copies();
+    stat_copies = 0;
     place_mode  = MODE_ADD;
     place_index = IDX_W'(idx);
     pulse(place_start);
     wait_for(W_PLACE, cycles);
     cycles++;
+    check_copies($sformatf("add %0d", idx), copies);
+    rec_changed[idx] = 1'b1;
     ok = m.place(idx, desc_mem[idx]);
     m.placed[idx] = ok;
     if (place_fail !== !ok || (!ok && int'(place_fail_index) != idx)) begin
@@ -443,6 +480,9 @@ module tb_alloc;
   endtask
 
   task automatic do_remove(int idx, output int cycles);
+    int copies;
+    copies = expected_copies();
+    stat_copies = 0;
     desc_mem[idx] = '0;
     remove_running = 1'b1;
     place_mode = MODE_REMOVE;
@@ -451,6 +491,7 @@ module tb_alloc;
     wait_for(W_PLACE, cycles);
     cycles++;
     remove_running = 1'b0;
+    check_copies($sformatf("remove %0d", idx), copies);
     if (m.walk(idx, 1'b0) != 0) begin
       $error("model remove of %0d cleared a free slot", idx);
       errors++;
@@ -788,6 +829,8 @@ module tb_alloc;
     grant_pct = 70;
     remove_running = 1'b0;
     m = new();
+    align_due = 1'b1;
+    foreach (rec_changed[i]) rec_changed[i] = 1'b1;
     set_timing(1500, 800, 300);
     m.reset_all();
     wipe_descs();
