@@ -13,6 +13,13 @@ package sag_gen_pkg;
 
   localparam logic [7:0] SCHED_CLASSES = 8'hE0;
 
+  // Shape of the worst-case lists
+  localparam int unsigned WORST_BACKGROUND = 84;
+  localparam int unsigned WORST_STAIRS = 172;
+  localparam int unsigned WORST_GROUPS = 8;
+  localparam int unsigned WORST_BG_BYTES = 484;
+  localparam int unsigned WORST_BLOCKERS = 3;
+
   // One descriptor list, as the four words of every entry
   class sag_list;
     logic [31:0] words[STREAMS_MAX][4];
@@ -176,6 +183,73 @@ package sag_gen_pkg;
         l.set_stream(i, 16'h0100 + i, 8'(1 << port), (port + 1) % 8, 5 + (i % 3), 500, 64, i % 4,
                      1000 + port * 256 + rank * len * 256, bound_for(64, 500, c, 64 * 256));
       end
+      return l;
+    endfunction
+
+    // Worst-case lists. Background streams of 484 bytes fill each 500 us period in eight runs,
+    // and a staircase of 64-byte streams follows them, one step of three slots per stream,
+    // so that every step reads the whole background before its own window. The large arrival
+    // and forwarding times leave room for the staircase between the periods.
+    static function cfg_t worst_cfg(cfg_t c);
+      c.arrival_late = 16'hFFFF;
+      c.fwd_latency  = 16'hFFFF;
+      c.start_guard  = 11'd64;
+      return c;
+    endfunction
+
+    // Background slots of one period, the one-slot gaps between its runs included
+    static function int unsigned worst_block(cfg_t c);
+      return WORST_BACKGROUND * window_len(WORST_BG_BYTES, c.start_guard) + WORST_GROUPS - 1;
+    endfunction
+
+    // Background stream k, in runs of 11 and 10 streams. Instance 15 starts at slot 0.
+    static function void worst_background(sag_list l, int unsigned k, cfg_t c);
+      int unsigned len;
+      int unsigned offset;
+      int unsigned earlier;
+      len    = window_len(WORST_BG_BYTES, c.start_guard);
+      offset = 500_000 - int'(queue_lead(WORST_BG_BYTES, c));
+
+      // Move the first stream of each later run one slot past the run before it, taken
+      // modulo the period
+      earlier = 0;
+      for (int g = 0; g < WORST_GROUPS; g++) begin
+        if (g > 0 && k == earlier) offset += 256 * (earlier * len + g);
+        earlier += (g < WORST_GROUPS / 2) ? 11 : 10;
+      end
+      offset = offset % 500_000;
+      l.set_stream(k, 16'h0100 + k, 8'hFE, 0, 7, 500, WORST_BG_BYTES, 5, offset, 500_000);
+    endfunction
+
+    // Staircase step k, three slots after step k - 1
+    static function void worst_stair(sag_list l, int unsigned k, cfg_t c);
+      int unsigned offset;
+      offset = 500_000 - int'(queue_lead(64, c)) + 256 * window_len(64, c.start_guard) * k;
+      l.set_stream(WORST_BACKGROUND + k, 16'h0200 + k, 8'hFE, 0, 7, 500, 64, 3, offset, 500_000);
+    endfunction
+
+    // Background and the given number of staircase steps
+    static function sag_list worst_scan(cfg_t c, int unsigned stairs = WORST_STAIRS);
+      sag_list l;
+      l = new();
+      for (int k = 0; k < WORST_BACKGROUND; k++) worst_background(l, k, c);
+      for (int k = 0; k < stairs; k++) worst_stair(l, k, c);
+      return l;
+    endfunction
+
+    // Three 8 ms blockers on port 7 over the staircase of the last period, placed first.
+    // The steps from the first blocked one on fail on port 7 in their instance 15 and
+    // roll back on all seven ports.
+    static function sag_list worst_rollback(cfg_t c, int unsigned first_blocked);
+      sag_list l;
+      int unsigned slot;
+      int unsigned len;
+      l    = worst_scan(c, WORST_STAIRS - WORST_BLOCKERS);
+      len  = window_len(1522, c.start_guard);
+      slot = worst_block(c) + window_len(64, c.start_guard) * first_blocked;
+      for (int j = 0; j < WORST_BLOCKERS; j++)
+      l.set_stream(STREAMS_MAX - WORST_BLOCKERS + j, 16'h0300 + j, 8'h80, 0, 7, 8000, 1522, 7,
+                   offset_at_slot(slot + j * len, 1522, c), bound_for(1522, 8000, c, 0));
       return l;
     endfunction
 

@@ -186,6 +186,7 @@ module tb_top;
   `include "traffic_tests.svh"
   `include "review_tests.svh"
   `include "switch_traffic_tests.svh"
+  `include "perf_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -214,6 +215,7 @@ module tb_top;
     if (!found) traffic_dispatch(test_name, found);
     if (!found) review_dispatch(test_name, found);
     if (!found) switch_traffic_dispatch(test_name, found);
+    if (!found) perf_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
