@@ -586,7 +586,8 @@ Commit phases
      - none
    * - Align records
      - none
-     - copy the active placement records into the shadow bank
+     - copy into the shadow bank the active records of every placed stream whose records
+       were written since the last align
    * - Place
      - every valid stream in priority order
      - the named stream
@@ -793,6 +794,144 @@ abutting windows merge into one run. A list with k runs that touch neither
 offset 0 nor the hypercycle end has 2k + 1 entries, so 127 isolated windows
 fit. A port that needs more than 256 entries rejects the commit with
 ``F_OVERFLOW`` and its port as index. Exactly 256 entries is legal.
+
+Performance
+-----------
+
+``COMMIT_CYCLES`` counts the cycles from the ``COMMIT`` write to the cycle in
+which the commit is accepted or rejected. The phases run one after the other,
+and only the occupancy clear overlaps another phase, the priority sort. The
+tables below give the cycles of each phase as a function of the list, so that
+you can bound the commit time of your own list. S is ``STREAMS`` and n the
+number of valid entries, which the merge sort takes in ceil(log2 n) passes.
+
+.. list-table:: Full commit
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Phase
+     - Cycles
+     - Rate
+   * - Validation with CRC
+     - S + 9
+     - one entry per cycle
+   * - ID sort and duplicate check
+     - at most ceil(log2 n) * (n + 10) + 2
+     - one item per cycle in each merge pass
+   * - Priority key pass
+     - S + 10
+     - one entry per cycle
+   * - Priority sort and occupancy clear
+     - the larger of the ID sort time and 493
+     - the clear writes one word per cycle on every port
+   * - Placement with rollback
+     - 2 + the sum over valid streams of (14 + the sum over instances of (W + 6 + R))
+     - one occupancy word per cycle on every egress port
+   * - Compile of eight lists and the filter table
+     - at most 507 + the sum of (c - 1) over the words with c > 1 segment starts, on the
+       slowest port
+     - one word or one segment start per cycle, the filter table alongside
+   * - Arming
+     - 1
+     -
+
+W is the number of occupancy words that the search of one instance reads. It
+counts from the word that holds the earliest legal start to the word that
+holds the end of the placed window, or the end of the latest legal window when
+no run fits, and word 488 counts as one word. All egress ports search at the
+same time, so W is taken on the port that reads the most words. R is the time
+to write the window on the slowest port, 3 cycles when it lies in one word, 4
+in two words and 6 in three. When an instance finds no run on some port, R is replaced by the
+rollback, 1 + the sum of (v + 3) over the windows on the longest undo log,
+where v is the number of words that a window touches, and the stream ends
+there. A stream that fails in its instance k therefore rolls back k windows on
+every egress port at 4 to 7 cycles each.
+
+.. list-table:: Incremental commit
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Phase
+     - Cycles
+     - Rate
+   * - Validation with CRC
+     - S + 10
+     - one entry per cycle
+   * - Align
+     - S + 15 * A + 4, plus one cycle for each record read of the ingress filter
+     - one stream skipped or one record copied per cycle on every port
+   * - Add
+     - 14 + the sum over instances of (W + 6 + R)
+     - as placement
+   * - Remove
+     - 4 + the sum over instances of (4 + R)
+     - one record read and one window cleared on every egress port
+   * - Compile
+     - as for a full commit
+     -
+   * - Arming
+     - 1
+     -
+
+A is the number of placed streams whose records were written since the last
+align. It counts every placed stream after a full commit, the added stream
+after an add and no stream after a remove. The ingress filter reads the
+active records only for a passed stream frame, so it delays the align by at
+most one cycle per stream instance whose stream gate opens during the align.
+
+The formulas are largest for 256 streams of 500 us with 16 instances each and
+a bound equal to the period, 64-byte frames, and ``ARRIVAL_LATE`` and
+``FWD_LATENCY`` at 0, so that the legal range of every instance spans 33
+words. Suppose that every instance read its whole range, that every window
+took the longest write (two words, and three for the one window of a stream
+that covers word 488), and that every stream failed in its last instance with
+15 windows to roll back. Placement would then take 199,170 cycles and the full
+commit 204,724 cycles. The largest incremental commit follows a full commit of
+255 such streams and takes 5,892 cycles for an add that fails in its last
+instance and 5,248 cycles for a remove. No list reaches these sums, because
+the first streams of a list meet empty ports and the load ceiling keeps the
+ports from being overbooked, but they bound every list below the targets of
+250,000 and 8,000 cycles.
+
+The commit time tests build the longest lists that the first fit allows. With
+``ARRIVAL_LATE`` and ``FWD_LATENCY`` at 65,535, the legal ranges of two
+instances of a 500 us stream leave a gap of at least 515 slots between them.
+Apart from the blockers, every list below uses 500 us streams from port 0 to
+ports 1 to 7 with a bound equal to the period, and instance 15 of its first
+background stream starts at slot 0.
+
+.. list-table:: Commit time lists
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - List
+     - Phase it loads
+   * - ``perf_full_worst_scan``
+     - 84 background streams of 484 bytes fill each period in eight runs
+       with one free slot between them. 172 staircase streams of 64 bytes
+       follow, each released three slots after the one before, so every
+       staircase instance reads the whole background before its window. Every
+       port from 1 to 7 ends with exactly 256 entries.
+     - validation, both sorts, placement, compile of 256 entries
+   * - ``perf_full_worst_rollback``
+     - The scan list with its last three staircase streams replaced by three
+       8 ms blockers of 1,522 bytes on port 7 over the staircase of the last
+       period. From step 148 on, 21 steps find no run on port 7 in instance 15
+       and roll back 15 windows on each of 7 ports.
+     - rollback
+   * - ``perf_incr_worst_add``
+     - The scan list without its last step, 255 streams and 4,080 instances
+       with 256 entries on every port from 1 to 7, committed in full. The last
+       step is then added, and each of its 16 instances reads the whole
+       background on 7 ports.
+     - align of 255 streams, search
+   * - ``perf_incr_worst_remove``
+     - The same 255 streams, then the last of them is removed.
+     - align of 255 streams, remove
+
+Each test fails when ``COMMIT_CYCLES`` is above its target or above the sum of
+the formulas evaluated on the reference model's placement.
 
 Filter table and placement records
 ----------------------------------

@@ -33,17 +33,9 @@ Not built yet
 Missed or unmeasured targets
 ----------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Target
-     - Status
-   * - Worst-case full placement within the 250,000-cycle commit
-     - The dense top-level list takes 50,081 cycles and the unit test
-       ``tb_alloc.crowd`` 102,595 cycles of placement. No test builds the
-       worst case of the budget, whose estimate is about 181,000 cycles of
-       placement.
+None is listed. The commit time targets are measured on the lists of the
+performance tests, and the formulas of the specification bound them for every
+list.
 
 Weaknesses
 ----------
@@ -83,9 +75,17 @@ Weaknesses
    * - Change times within one hypercycle of 2^48 s
      - The boundary after such a change time wraps to zero and the switch
        counts as late at once.
-   * - Incremental align copies every record of every placed stream
-     - An incremental commit took 5,031 cycles against the 8,000-cycle
-       target, with less margin than a copy of changed records would give.
+   * - The first incremental commit after a full commit copies the records
+       of every placed stream
+     - The align step copies only the streams whose records were written
+       since the last align, and after a full commit that is every placed
+       stream. ``tb_top.perf_incr_worst_add`` takes 5,475 cycles of the
+       8,000-cycle target, about 4,080 of them in the align.
+   * - The commit time lists stop short of the formula bound
+     - The longest list that first fit allows takes 121,517 cycles in
+       ``tb_top.perf_full_worst_scan``, while the formulas bound a full
+       commit at 204,724 cycles, because no list can make every instance read
+       its whole range.
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).

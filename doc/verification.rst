@@ -64,7 +64,8 @@ reach it.
    * - One stream from APB load to a gate edge
      - ``tb_top.commit_one_stream``
    * - 256 streams and 4,096 instances, commit time against 250,000 cycles
-     - ``tb_top.commit_full_dense``
+     - ``tb_top.commit_full_dense``, ``tb_top.perf_full_worst_scan``,
+       ``tb_top.perf_full_worst_rollback``
    * - Every validator fault code, the active lists untouched
      - ``tb_top.commit_faults``, ``tb_validator.val_codes``,
        ``tb_validator.val_multi``
@@ -79,7 +80,10 @@ reach it.
    * - Exactly 256 entries on a port, and 257
      - ``tb_top.commit_gcl_limit``, ``tb_gcl.gcl_limits``
    * - Incremental add and remove, time against 8,000 cycles
-     - ``tb_top.commit_incremental``
+     - ``tb_top.commit_incremental``, ``tb_top.perf_incr_worst_add``,
+       ``tb_top.perf_incr_worst_remove``
+   * - Align that copies only the streams written since the last align
+     - ``tb_alloc.incremental``
    * - Add that does not fit, add and remove whose compile overflows
      - ``tb_top.commit_add_nofit``, ``tb_top.commit_add_overflow``,
        ``tb_top.commit_remove_overflow``
