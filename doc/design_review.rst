@@ -52,13 +52,15 @@ First review
        the wire when the express window opened. An old run that wraps the
        boundary admitted a frame that overran into the new cycle.
      - high
-     - After the decision, hold is the old list's hold OR the hold that the
-       new list's last entry asks for, and the time until close is capped
-       at the boundary plus the time that entry 0 of the new list keeps the
-       gates open. The same applies to the first switch after reset.
+     - After the decision, hold is the old list's hold OR the new list's
+       lead, which is set from the new list's first hold request after the
+       decision threshold, and the time until close is capped at the
+       boundary plus the time that entry 0 of the new list keeps the gates
+       open. The same applies to the first switch after reset.
      - ``tb_top.switch_new_slot0_flood``, ``tb_top.switch_old_wrap_flood``,
        ``tb_top.switch_slot_zero``, ``tb_top.review_switch_express_cap``,
-       ``tb_gate_unit.ready_ontime``
+       ``tb_gate_unit.ready_ontime``, ``tb_gate_unit.wrap_lead``,
+       ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``
    * - R5
      - Placement records were never cleared, and a remove read the
        descriptor that software had already zeroed, so windows leaked or a

@@ -1012,9 +1012,10 @@ The switch happens at the first boundary B with B at or after C whose
 *decision point*, ``SWITCH_MARGIN`` ns before B, is at or after the cycle in
 which the commit was accepted. The decision is taken in the first cycle whose
 position is at least ``8,000,000 - SWITCH_MARGIN`` and ``STATUS.decided``
-then rises. The block needs 24 cycles after the acceptance to reduce the
-change time and fetch the new lists' first entries and last two entries, so a commit
-accepted less than 24 cycles before that cycle waits for the next boundary. If B is later than the first boundary at or after C, the switch
+then rises. The block needs 528 cycles after the acceptance to reduce the
+change time, fetch the first entries of the new lists and find their hold
+leads, so a commit accepted less than 528 cycles before that cycle waits for
+the next boundary. If B is later than the first boundary at or after C, the switch
 is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the output
 cycle that holds B, every port's list, the placement records and the filter
 table become active together, ``STATUS.pending`` and ``STATUS.decided``
@@ -1022,12 +1023,40 @@ fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and
 ``IRQ_STATUS[2]`` is set. A backward time step never undoes a switch.
 
 Between the decision and the boundary each port drives hold as its old list's
-hold OR the new list's own hold at the current position, taken over the new
-list's last two entries and released before the second-to-last entry starts. The time until a gate group closes is capped at the distance to the
+hold OR the new list's lead. The lead is set from position H up to the
+boundary, where H is the first position at or after ``8,000,000 -
+SWITCH_MARGIN`` at which the new list asks for hold. An entry asks for hold
+from its start when its hold bit is set, and from the later of its start and
+its rise offset when its rise bit is set and that instant lies before the
+entry ends. When no entry asks for hold in that stretch, the lead stays clear.
+Hold is therefore at least what the new list asks for at every position from
+the decision to the boundary, however many entries its lead spans, and it
+rises early where the new list releases hold inside the stretch. Note that a
+large ``SWITCH_MARGIN`` can hold preemptable traffic back for longer before a
+switch. The time until a gate group closes is capped at the distance to the
 boundary plus the time for which entry 0 of the new list keeps that group
 open, which is zero when entry 0 closes it. The same holds for the first
 switch after reset, where the old state is the default gate register with hold
 released.
+
+The decision, the late flag and the switch follow the time of the output
+cycles as defined under time and gate execution, so in holdover they use the
+extrapolated time, and a switch whose boundary falls in holdover takes place
+in the cycle that holds the extrapolated boundary. The time inputs are
+ignored while ``i_ptp_valid`` is low.
+
+A resynchronization in progress does not delay a switch while the outputs
+still run on time from before the step, so a boundary that the outputs reach
+before a step appears at the outputs switches in its own cycle, and a
+backward step from just after it does not repeat the switch. When the
+lookup of a resynchronization starts with a switch decided and not yet taken,
+and the position found lies in the first half of the hypercycle or within
+2,048 ns before its end, the switch takes place in the cycle in which the
+lookup starts, and the lookup reads the new lists. This covers a step that
+carries the time past the boundary. Otherwise the switch waits for the next
+boundary. In every case the lists, the placement records and the filter table
+swap once and together, and the gates and hold change only on the new lists
+after the swap.
 
 Time and gate execution
 -----------------------

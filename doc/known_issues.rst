@@ -51,24 +51,18 @@ Weaknesses
        phase, pending unblock and read-back requests, and ``i_rst_n``, so
        ``make io-paths`` reports eight paths from ``i_rst_n`` to it and fails.
        Every other output comes from a flop.
-   * - A decided switch whose boundary passes during a resynchronization
-     - The banks swap when the lookup starts rather than in the boundary
-       cycle. Only the outputs after the recovery are checked.
-   * - Hold lead of a new list whose lead reaches past its last two entries
-     - Before a switch the new list's hold is taken from its last two
-       entries, so for runs close together at the end of the new list (runs
-       at slots 31,247 and 31,249 with ``HOLD_ADVANCE`` 1,280) hold rises up
-       to 768 ns late. No test covers it.
-   * - Switch decision during holdover
-     - It is not tested, and the rounded-down holdover time that the
-       decision and ``o_cur_slot`` use is covered only incidentally.
+   * - A step that carries the time past the boundary of a decided switch
+     - The switch takes place when the lookup starts, as the specification
+       allows, 6 cycles after the output cycle that holds the boundary in
+       ``tb_gate_unit.step_over_boundary``. A filter request in those cycles
+       still reads the old filter table.
+   * - Hold lead from a large ``SWITCH_MARGIN``
+     - Before a switch the new list's lead is raised from its first hold
+       request after the decision threshold, so with a margin of several
+       milliseconds preemptable traffic can be held back for that long.
    * - Time until close looks ahead three entries
      - It is exact for every list that the compiler produces, but not for a
        list in which one gate group stays open over three or more entries.
-   * - Transmission selection decides in the cycle of its inputs
-     - The path from ``i_q_valid`` and ``i_q_len`` to ``o_q_pop`` has no
-       register and met the clock by a few ps in unit synthesis with 600 ps
-       port delays.
    * - Duplicate detection keys on the hypercycle within the second
      - Two frames of one instance exactly one second apart, with every frame
        between them lost, count as duplicates.

@@ -88,9 +88,15 @@ reach it.
      - ``tb_top.commit_add_nofit``, ``tb_top.commit_add_overflow``,
        ``tb_top.commit_remove_overflow``
    * - Steps across the boundary and across a pending switch
-     - ``tb_top.step_boundary``, ``tb_top.step_pending_switch``
-   * - Valid dropout shorter and longer than holdover
-     - ``tb_top.dropout_short``, ``tb_top.dropout_long``
+     - ``tb_top.step_boundary``, ``tb_top.step_pending_switch``,
+       ``tb_gate_unit.step_over_boundary``, ``tb_gate_unit.step_back_boundary``
+   * - Valid dropout shorter and longer than holdover, a switch decided and
+       taken in holdover
+     - ``tb_top.dropout_short``, ``tb_top.dropout_long``,
+       ``tb_gate_unit.holdover_switch``
+   * - New list hold lead over several entries before a switch
+     - ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``,
+       ``tb_gate_unit.wrap_lead``
    * - Babbling port with full preemptable queues
      - ``tb_top.target_babble_flood``
    * - Filter requests in every slot from 32 cycles before to 32 cycles

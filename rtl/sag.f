@@ -18,6 +18,8 @@ sag_gcl_compiler.sv
 sag_banks.sv
 sag_cycle_timer.sv
 sag_switchover.sv
+sag_exec_pkg.sv
+sag_port_exec_switch.sv
 sag_port_exec.sv
 sag_gate_unit.sv
 sag_tx_sel.sv

@@ -24,9 +24,6 @@ module sag_cycle_timer
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        i_ptp_valid,
 
-    // Registered input time, seven cycles ahead of its output cycle
-    output ptp_t o_early_time,
-
     // Values for the next output cycle
     output logic             o_next_track,
     output logic [      7:0] o_next_inc,
@@ -34,6 +31,7 @@ module sag_cycle_timer
     output logic [  POS_W:0] o_next_pos_end,
     output logic [POS_W-1:0] o_next_pos1,
     output logic             o_next_bnd,
+    output logic             o_next_exact,
     output logic [     16:0] o_next_dist_bnd,
     output logic             o_next_safe,
 
@@ -43,6 +41,11 @@ module sag_cycle_timer
     output logic [     15:0] o_trav,
     input  logic [PORTS-1:0] i_port_ready,
     output logic             o_resync,
+    output logic             o_lookup,
+
+    // Start of the current hypercycle as a full time
+    output ptp_t o_cycle_start,
+    output logic o_cycle_start_ok,
 
     // Status of the current output cycle
     output logic [SLOT_W-1:0] o_cur_slot,
@@ -95,8 +98,6 @@ module sag_cycle_timer
     sec0_r <= sec1_r;
     ns0_r  <= ns1_r;
   end
-
-  assign o_early_time = '{sec: sec1_r, ns: ns1_r};
 
   // Take the differences to the previous sample
   logic signed [30:0] dns2_r;
@@ -265,6 +266,15 @@ module sag_cycle_timer
     pa6_r <= (pa5_r >= K0) ? (pa5_r - K0) : pa5_r;
   end
 
+  // Delay the sample alongside the reduction
+  logic [4:0][47:0] sec_dl_r;
+  logic [4:0][29:0] ns_dl_r;
+
+  always_ff @(posedge i_clk) begin
+    sec_dl_r <= {sec_dl_r[3:0], sec1_r};
+    ns_dl_r  <= {ns_dl_r[3:0], ns1_r};
+  end
+
   // Sequence the resynchronization
   resync_e       rs_r;
   logic    [2:0] rs_cnt_r;
@@ -321,6 +331,8 @@ module sag_cycle_timer
   logic             nz5_r;
   logic             nz6_r;
   logic [  POS_W:0] ninc5_r;
+  logic             bad5_r;
+  logic             exact_r;
   logic [POS_W-1:0] pt_base;
   logic [  POS_W:0] pt_sum;
   logic [POS_W+1:0] pt_wrap;
@@ -331,8 +343,10 @@ module sag_cycle_timer
       nz5_r   <= 1'b0;
       nz6_r   <= 1'b0;
       ninc5_r <= CYCLE;
+      bad5_r  <= 1'b0;
     end else begin
       inc5_r  <= inc4_r;
+      bad5_r  <= step4_r || rise4_r;
       nz5_r   <= frac4_nz;
       nz6_r   <= nz5_r;
       ninc5_r <= CYCLE - {16'd0, inc4_r};
@@ -349,6 +363,7 @@ module sag_cycle_timer
     if (!i_rst_n) begin
       pt_r    <= '0;
       track_r <= 1'b0;
+      exact_r <= 1'b0;
     end else begin
       pt_r <= pt_wrap[POS_W+1] ? pt_sum[POS_W-1:0] : pt_wrap[POS_W-1:0];
       if (trigger) begin
@@ -356,8 +371,107 @@ module sag_cycle_timer
       end else if (snap) begin
         track_r <= 1'b1;
       end
+
+      // The position stays exact after a trigger until the step itself reaches it
+      if (snap) begin
+        exact_r <= 1'b1;
+      end else if (bad5_r || base_pend_r) begin
+        exact_r <= 1'b0;
+      end
     end
   end
+
+  // Follow the start of the current hypercycle
+  //
+  // A snap sets it to the sample time minus its position, and each wrap of the position adds
+  // one hypercycle. Either takes three cycles, and a wrap that comes meanwhile waits.
+  typedef enum logic [1:0] {
+    CS_IDLE,
+    CS_NS,
+    CS_LO,
+    CS_HI
+  } cs_e;
+
+  cs_e                cs_r;
+  logic signed [31:0] cs_ns_r;
+  logic        [29:0] cs_fix_r;
+  logic               cs_inc_r;
+  logic               cs_dec_r;
+  logic        [24:0] cs_lo_r;
+  logic        [47:0] cs_sec_r;
+  logic               cs_pend_r;
+  logic               cs_snap_r;
+  logic        [29:0] start_ns_r;
+  logic        [47:0] start_sec_r;
+  logic               start_ok_r;
+  logic               wrap_now;
+
+  assign wrap_now = !pt_wrap[POS_W+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cs_r       <= CS_IDLE;
+      cs_pend_r  <= 1'b0;
+      cs_snap_r  <= 1'b0;
+      start_ok_r <= 1'b0;
+    end else if (snap) begin
+      cs_r       <= CS_NS;
+      cs_ns_r    <= $signed({2'b00, ns_dl_r[4]}) - $signed({9'd0, pa6_r[POS_W-1:0]});
+      cs_sec_r   <= sec_dl_r[4];
+      cs_pend_r  <= wrap_now;
+      cs_snap_r  <= 1'b1;
+      start_ok_r <= 1'b0;
+    end else begin
+      if (wrap_now && cs_r != CS_IDLE) begin
+        cs_pend_r <= 1'b1;
+      end
+      unique case (cs_r)
+        CS_IDLE: begin
+          if (wrap_now || cs_pend_r) begin
+            cs_r      <= CS_NS;
+            cs_ns_r   <= $signed({2'b00, start_ns_r}) + $signed({2'b00, K0});
+            cs_sec_r  <= start_sec_r;
+            cs_pend_r <= 1'b0;
+            cs_snap_r <= 1'b0;
+          end
+        end
+        CS_NS: begin
+          logic ge_sec;
+          ge_sec = cs_ns_r >= $signed({2'b00, NS_SEC});
+          cs_inc_r <= ge_sec;
+          cs_dec_r <= cs_ns_r[31];
+          if (cs_ns_r[31]) begin
+            cs_fix_r <= cs_ns_r[29:0] + NS_SEC;
+          end else if (ge_sec) begin
+            cs_fix_r <= cs_ns_r[29:0] - NS_SEC;
+          end else begin
+            cs_fix_r <= cs_ns_r[29:0];
+          end
+          cs_r <= CS_LO;
+        end
+        CS_LO: begin
+          cs_lo_r <= {1'b0, cs_sec_r[23:0]} + {24'd0, cs_inc_r} - {24'd0, cs_dec_r};
+          cs_r    <= CS_HI;
+        end
+        default: begin
+          start_ns_r <= cs_fix_r;
+          start_sec_r <= {
+            cs_sec_r[47:24] + {23'd0, cs_inc_r && cs_lo_r[24]} - {23'd0, cs_dec_r && cs_lo_r[24]},
+            cs_lo_r[23:0]
+          };
+          cs_r <= CS_IDLE;
+
+          // A wrap before the first snap leaves the start unknown
+          if (cs_snap_r) begin
+            start_ok_r <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign o_cycle_start    = '{sec: start_sec_r, ns: start_ns_r};
+  assign o_cycle_start_ok = start_ok_r && cs_r == CS_IDLE;
 
   // Register the values of the next output cycle
   //
@@ -371,6 +485,7 @@ module sag_cycle_timer
       o_next_inc      <= '0;
       o_next_pos_end  <= '0;
       o_next_bnd      <= 1'b0;
+      o_next_exact    <= 1'b0;
       o_next_dist_bnd <= '0;
       floor1_r        <= '0;
     end else begin
@@ -386,6 +501,7 @@ module sag_cycle_timer
       o_next_inc     <= inc5_r;
       o_next_pos_end <= pt_sum;
       o_next_bnd     <= (pt_base == '0) || (!pt_wrap[POS_W+1] && pt_wrap[POS_W:0] != '0);
+      o_next_exact   <= snap || exact_r;
       to_bnd = CYCLE - {1'b0, pt_base};
       if (pt_base == '0) begin
         o_next_dist_bnd <= '0;
@@ -426,6 +542,7 @@ module sag_cycle_timer
 
   assign resync_busy = (rs_r != RS_IDLE) || trigger;
   assign o_resync    = resync_busy;
+  assign o_lookup    = (rs_r == RS_SEEK) && !o_seek;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -482,6 +599,9 @@ module sag_cycle_timer
 
   // Valid time carries no fraction
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> !frac4_nz);
+
+  // Hypercycle start stays on a boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cycle_start_ok |-> o_cycle_start.ns < NS_SEC);
 
   // Resynchronization ends within its bound
   assert property (@(posedge i_clk) disable iff (!i_rst_n) not ((rs_r == RS_SEEK) [* 60]));

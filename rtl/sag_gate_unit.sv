@@ -59,7 +59,10 @@ module sag_gate_unit
 );
 
   // Cycle timer
-  ptp_t             early_time;
+  ptp_t             cycle_start;
+  logic             cycle_start_ok;
+  logic             next_exact;
+  logic             lookup;
   logic             next_track;
   logic [      7:0] next_inc;
   logic [POS_W-1:0] next_pos;
@@ -88,13 +91,13 @@ module sag_gate_unit
       .i_ptp_sec       (i_ptp_sec),
       .i_ptp_ns        (i_ptp_ns),
       .i_ptp_valid     (i_ptp_valid),
-      .o_early_time    (early_time),
       .o_next_track    (next_track),
       .o_next_inc      (next_inc),
       .o_next_pos      (next_pos),
       .o_next_pos_end  (next_pos_end),
       .o_next_pos1     (next_pos1),
       .o_next_bnd      (next_bnd),
+      .o_next_exact    (next_exact),
       .o_next_dist_bnd (next_dist_bnd),
       .o_next_safe     (next_safe),
       .o_seek          (seek),
@@ -102,6 +105,9 @@ module sag_gate_unit
       .o_trav          (trav),
       .i_port_ready    (port_ready),
       .o_resync        (resync),
+      .o_lookup        (lookup),
+      .o_cycle_start   (cycle_start),
+      .o_cycle_start_ok(cycle_start_ok),
       .o_cur_slot      (o_cur_slot),
       .o_cur_slot_valid(o_cur_slot_valid),
       .o_safe          (o_safe),
@@ -113,6 +119,8 @@ module sag_gate_unit
 
   // Switchover
   logic                  fetch_new;
+  logic                  fetch_stop;
+  logic [POS_W-1:0]      lead_from;
   logic                  next_decided;
   logic                  next_swap;
   logic [PORTS-1:0][7:0] ccfg_sched;
@@ -125,34 +133,39 @@ module sag_gate_unit
   sag_switchover #(
       .PORTS(PORTS)
   ) u_switch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_sw_ready    (i_sw_ready),
-      .i_sw_cancel   (i_sw_cancel),
-      .i_change_time (i_change_time),
-      .i_margin      (i_ccfg.switch_margin),
-      .i_early       (i_ccfg.arrival_early),
-      .i_late        (i_ccfg.arrival_late),
-      .i_sched       (ccfg_sched),
-      .i_base_ns     (i_cfg.base_ns),
-      .i_early_time  (early_time),
-      .i_next_track  (next_track),
-      .i_next_pos    (next_pos),
-      .i_next_bnd    (next_bnd),
-      .i_resync      (resync),
-      .i_seek        (seek),
-      .i_seek_pos    (seek_pos),
-      .o_fetch_new   (fetch_new),
-      .o_next_decided(next_decided),
-      .o_next_swap   (next_swap),
-      .o_decided     (o_decided),
-      .o_swap        (o_swap),
-      .o_late        (o_late),
-      .o_active      (o_active),
-      .o_act_early   (o_act_early),
-      .o_act_late    (o_act_late),
-      .o_act_sched   (o_act_sched),
-      .o_new_sched   (new_sched)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sw_ready      (i_sw_ready),
+      .i_sw_cancel     (i_sw_cancel),
+      .i_change_time   (i_change_time),
+      .i_margin        (i_ccfg.switch_margin),
+      .i_early         (i_ccfg.arrival_early),
+      .i_late          (i_ccfg.arrival_late),
+      .i_sched         (ccfg_sched),
+      .i_base_ns       (i_cfg.base_ns),
+      .i_cycle_start   (cycle_start),
+      .i_cycle_start_ok(cycle_start_ok),
+      .i_next_track    (next_track),
+      .i_next_pos      (next_pos),
+      .i_next_bnd      (next_bnd),
+      .i_next_exact    (next_exact),
+      .i_resync        (resync),
+      .i_lookup        (lookup),
+      .i_seek          (seek),
+      .i_seek_pos      (seek_pos),
+      .o_fetch_new     (fetch_new),
+      .o_fetch_stop    (fetch_stop),
+      .o_lead_from     (lead_from),
+      .o_next_decided  (next_decided),
+      .o_next_swap     (next_swap),
+      .o_decided       (o_decided),
+      .o_swap          (o_swap),
+      .o_late          (o_late),
+      .o_active        (o_active),
+      .o_act_early     (o_act_early),
+      .o_act_late      (o_act_late),
+      .o_act_sched     (o_act_sched),
+      .o_new_sched     (new_sched)
   );
 
   // Port executors
@@ -174,6 +187,8 @@ module sag_gate_unit
         .i_trav         (trav),
         .o_ready        (port_ready[p]),
         .i_fetch_new    (fetch_new),
+        .i_fetch_stop   (fetch_stop),
+        .i_lead_from    (lead_from),
         .i_next_decided (next_decided),
         .i_next_swap    (next_swap),
         .o_act_en       (o_ex_act_en[p]),

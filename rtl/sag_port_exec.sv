@@ -2,6 +2,7 @@
 
 module sag_port_exec
   import sag_pkg::*;
+  import sag_exec_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,9 +27,11 @@ module sag_port_exec
     output logic             o_ready,
 
     // Switchover
-    input logic i_fetch_new,
-    input logic i_next_decided,
-    input logic i_next_swap,
+    input logic             i_fetch_new,
+    input logic             i_fetch_stop,
+    input logic [POS_W-1:0] i_lead_from,
+    input logic             i_next_decided,
+    input logic             i_next_swap,
 
     // List reads, one cycle latency
     output logic                        o_act_en,
@@ -47,9 +50,8 @@ module sag_port_exec
     output logic [15:0] o_close_other
 );
 
-  localparam logic [POS_W:0] CYCLE = 24'd8_000_000;
-  localparam logic [16:0] SAT = 17'h10000;
-  localparam int unsigned D_W = POS_W + 2;
+  localparam logic [POS_W:0] CYCLE = EX_CYCLE;
+  localparam int unsigned D_W = EX_D_W;
 
   typedef enum logic [2:0] {
     EX_IDLE,
@@ -61,111 +63,6 @@ module sag_port_exec
     EX_SEEK,
     EX_RUN
   } ex_mode_e;
-
-  // Entry lengths and open flags of the current window
-  typedef struct packed {
-    logic [POS_W:0]   l1;
-    logic [POS_W:0]   l2;
-    logic [POS_W-1:0] r1;
-    logic [POS_W:0]   bd1;
-    logic [POS_W:0]   bd2;
-    logic [3:0]       open_s;
-    logic [3:0]       open_o;
-  } pre_a_t;
-
-  // Lengths clamped to the close range, with the boundary caps
-  typedef struct packed {
-    logic [16:0] l1;
-    logic [16:0] l2;
-    logic [16:0] l12;
-    logic [16:0] cap1_s;
-    logic [16:0] cap2_s;
-    logic [16:0] cap1_o;
-    logic [16:0] cap2_o;
-    logic [3:0]  open_s;
-    logic [3:0]  open_o;
-  } pre_c_t;
-
-  // Close offsets of one gate group relative to the start of the next entry
-  typedef struct packed {
-    logic        c_nf;
-    logic [16:0] off_nf;
-    logic [16:0] off_nf_cap;
-    logic        c_f;
-    logic [16:0] off_f;
-    logic [16:0] off_f_cap;
-    logic [16:0] off_f2;
-    logic [16:0] off_f2_cap;
-  } grp_t;
-
-  function automatic logic [16:0] clamp(input logic [D_W-1:0] x);
-    return (x >= D_W'(SAT)) ? SAT : x[16:0];
-  endfunction
-
-  function automatic logic [16:0] min17(input logic [16:0] a, input logic [16:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  // Entries are passed whole, and each step reads only the fields it needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic pre_a_t pre_a(input gcl_entry_t e0, input gcl_entry_t e1, input gcl_entry_t e2,
-                                   input gcl_entry_t e3, input logic z1, input logic z2,
-                                   input logic z3, input logic [7:0] sched);
-    pre_a_t r;
-    r.l1 = (z2 ? CYCLE : {1'b0, e2.start_ns}) - {1'b0, e1.start_ns};
-    r.l2 = (z3 ? CYCLE : {1'b0, e3.start_ns}) - {1'b0, e2.start_ns};
-    r.r1 = e1.rise_ns - e1.start_ns;
-    r.bd1 = z1 ? '0 : (CYCLE - {1'b0, e1.start_ns});
-    r.bd2 = z2 ? '0 : (CYCLE - {1'b0, e2.start_ns});
-    r.open_s = {|(e3.gate & sched), |(e2.gate & sched), |(e1.gate & sched), |(e0.gate & sched)};
-    r.open_o = {|(e3.gate & ~sched), |(e2.gate & ~sched), |(e1.gate & ~sched), |(e0.gate & ~sched)};
-    return r;
-  endfunction
-
-  function automatic pre_c_t pre_c(input pre_a_t a, input logic [16:0] y_s, input logic [16:0] y_o);
-    pre_c_t c;
-    c.l1     = clamp(D_W'(a.l1));
-    c.l2     = clamp(D_W'(a.l2));
-    c.l12    = clamp(D_W'(a.l1) + D_W'(a.l2));
-    c.cap1_s = clamp(D_W'(a.bd1) + D_W'(y_s));
-    c.cap2_s = clamp(D_W'(a.bd2) + D_W'(y_s));
-    c.cap1_o = clamp(D_W'(a.bd1) + D_W'(y_o));
-    c.cap2_o = clamp(D_W'(a.bd2) + D_W'(y_o));
-    c.open_s = a.open_s;
-    c.open_o = a.open_o;
-    return c;
-  endfunction
-
-  function automatic grp_t pre_b(input logic [3:0] open, input pre_c_t c, input logic [16:0] cap1,
-                                 input logic [16:0] cap2);
-    grp_t g;
-    g.c_nf       = !open[0];
-    g.off_nf     = !open[1] ? 17'd0 : !open[2] ? c.l1 : !open[3] ? c.l12 : SAT;
-    g.c_f        = !open[1];
-    g.off_f      = !open[2] ? c.l1 : !open[3] ? c.l12 : SAT;
-    g.off_f2     = !open[2] ? 17'd0 : !open[3] ? c.l2 : SAT;
-    g.off_nf_cap = min17(g.off_nf, cap1);
-    g.off_f_cap  = min17(g.off_f, cap1);
-    g.off_f2_cap = min17(g.off_f2, cap2);
-    return g;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [15:0] close16(input logic [D_W-1:0] d, input logic [16:0] off);
-    logic [17:0] sum;
-    if (d[D_W-1]) return 16'd0;
-    if (d[D_W-2:16] != '0 || off == SAT) return 16'hFFFF;
-    sum = {2'b00, d[15:0]} + {1'b0, off};
-    return (sum[17:16] != '0) ? 16'hFFFF : sum[15:0];
-  endfunction
-
-  function automatic logic [GCL_ADDR_W-1:0] small_mod(input logic [1:0] i,
-                                                      input logic [GCL_CNT_W-1:0] c);
-    if (c <= GCL_CNT_W'(1)) return '0;
-    if (i == 2'd2) return (c == GCL_CNT_W'(2)) ? 8'd0 : 8'd2;
-    if (i == 2'd3) return (c == GCL_CNT_W'(2)) ? 8'd1 : (c == GCL_CNT_W'(3)) ? 8'd0 : 8'd3;
-    return 8'(i);
-  endfunction
 
   // Mode and list window
   ex_mode_e                   mode_r;
@@ -186,103 +83,59 @@ module sag_port_exec
     return ({1'b0, i} == c - GCL_CNT_W'(1)) ? 8'd0 : i + 8'd1;
   endfunction
 
-  // New list entries fetched for the switch, of the last two only start, hold and rise are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  gcl_entry_t                 ne_last_r;
-  gcl_entry_t                 ne_prev_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // New list preparation
   gcl_entry_t                 ne0_r;
   gcl_entry_t                 ne1_r;
   gcl_entry_t                 ne2_r;
   gcl_entry_t                 ne3_r;
   logic       [GCL_CNT_W-1:0] ncount_r;
-  logic       [          2:0] nf_cnt_r;
-  logic       [          2:0] nf_dst_r;
-  logic                       nf_rd_r;
+  logic       [      POS_W:0] ne1_eff_r;
+  pre_a_t                     new_a_r;
+  pre_c_t                     new_c_r;
+  grp_t                       new_bs_r;
+  grp_t                       new_bo_r;
+  logic       [         16:0] y_s_r;
+  logic       [         16:0] y_o_r;
+  logic       [         15:0] cs_sw;
+  logic       [         15:0] co_sw;
+  logic       [         15:0] cs_pre;
+  logic       [         15:0] co_pre;
+  logic                       new_hold;
+  logic                       lead_done;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      nf_cnt_r <= '0;
-      nf_rd_r  <= 1'b0;
-      nf_dst_r <= '0;
-    end else begin
-      if (i_fetch_new) begin
-        nf_cnt_r <= 3'd1;
-      end else if (nf_cnt_r != '0) begin
-        nf_cnt_r <= (nf_cnt_r == 3'd6) ? 3'd0 : nf_cnt_r + 3'd1;
-      end
-      nf_rd_r  <= o_new_en;
-      nf_dst_r <= nf_cnt_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_fetch_new) begin
-      ncount_r <= i_shadow_count;
-    end
-    if (nf_rd_r) begin
-      unique case (nf_dst_r)
-        3'd1: ne_last_r <= i_new_data;
-        3'd2: ne0_r <= i_new_data;
-        3'd3: ne1_r <= i_new_data;
-        3'd4: ne2_r <= i_new_data;
-        3'd5: ne3_r <= i_new_data;
-        default: ne_prev_r <= i_new_data;
-      endcase
-    end
-  end
-
-  always_comb begin
-    o_new_en = nf_cnt_r != '0;
-    unique case (nf_cnt_r)
-      3'd1: o_new_addr = 8'(ncount_r - GCL_CNT_W'(1));
-      3'd2: o_new_addr = '0;
-      3'd3: o_new_addr = small_mod(2'd1, ncount_r);
-      3'd4: o_new_addr = small_mod(2'd2, ncount_r);
-      3'd5: o_new_addr = small_mod(2'd3, ncount_r);
-      default: o_new_addr = (ncount_r < GCL_CNT_W'(2)) ? '0 : 8'(ncount_r - GCL_CNT_W'(2));
-    endcase
-  end
-
-  // Precompute the window of the new list as it stands right after the switch
-  pre_a_t           new_a_r;
-  pre_c_t           new_c_r;
-  grp_t             new_bs_r;
-  grp_t             new_bo_r;
-  logic   [   16:0] y_s_r;
-  logic   [   16:0] y_o_r;
-  logic   [   16:0] sw_off_s_r;
-  logic   [   16:0] sw_off_o_r;
-  logic   [POS_W:0] ne1_eff_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [POS_W:0] e0_len;
-    e0_len = (ncount_r == GCL_CNT_W'(1)) ? CYCLE : {1'b0, ne1_r.start_ns};
-    ne1_eff_r <= e0_len;
-    y_s_r <= |(ne0_r.gate & i_sched) ? clamp(D_W'(e0_len)) : 17'd0;
-    y_o_r <= |(ne0_r.gate & ~i_sched) ? clamp(D_W'(e0_len)) : 17'd0;
-    new_a_r <= pre_a(
-        ne0_r,
-        ne1_r,
-        ne2_r,
-        ne3_r,
-        small_mod(
-            2'd1, ncount_r
-        ) == '0,
-        small_mod(
-            2'd2, ncount_r
-        ) == '0,
-        small_mod(
-            2'd3, ncount_r
-        ) == '0,
-        i_new_sched
-    );
-    new_c_r <= pre_c(new_a_r, 17'd0, 17'd0);
-    new_bs_r <= pre_b(new_c_r.open_s, new_c_r, SAT, SAT);
-    new_bo_r <= pre_b(new_c_r.open_o, new_c_r, SAT, SAT);
-    sw_off_s_r <= clamp(D_W'(ne1_eff_r) + D_W'(new_bs_r.off_nf));
-    sw_off_o_r <= clamp(D_W'(ne1_eff_r) + D_W'(new_bo_r.off_nf));
-  end
+  sag_port_exec_switch u_switch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sched        (i_sched),
+      .i_new_sched    (i_new_sched),
+      .i_next_pos_end (i_next_pos_end),
+      .i_next_dist_bnd(i_next_dist_bnd),
+      .i_fetch_new    (i_fetch_new),
+      .i_fetch_stop   (i_fetch_stop),
+      .i_lead_from    (i_lead_from),
+      .o_new_en       (o_new_en),
+      .o_new_addr     (o_new_addr),
+      .i_new_data     (i_new_data),
+      .i_shadow_count (i_shadow_count),
+      .o_ne0          (ne0_r),
+      .o_ne1          (ne1_r),
+      .o_ne2          (ne2_r),
+      .o_ne3          (ne3_r),
+      .o_ncount       (ncount_r),
+      .o_ne1_eff      (ne1_eff_r),
+      .o_new_a        (new_a_r),
+      .o_new_c        (new_c_r),
+      .o_new_bs       (new_bs_r),
+      .o_new_bo       (new_bo_r),
+      .o_y_s          (y_s_r),
+      .o_y_o          (y_o_r),
+      .o_cs_sw        (cs_sw),
+      .o_co_sw        (co_sw),
+      .o_cs_pre       (cs_pre),
+      .o_co_pre       (co_pre),
+      .o_new_hold     (new_hold),
+      .o_lead_done    (lead_done)
+  );
 
   // Live window precompute
   pre_a_t                  pa_r;
@@ -332,7 +185,6 @@ module sag_port_exec
   logic        [    7:0] st_gate_nxt;
   logic                  st_hold_nxt;
   logic                  swap_now;
-  logic                  new_hold;
 
   assign stepping = (mode_r == EX_RUN) || (mode_r == EX_SEEK);
   assign swap_now = i_next_swap && ((mode_r == EX_RUN) || (mode_r == EX_IDLE));
@@ -361,14 +213,6 @@ module sag_port_exec
       st_hold_nxt   = 1'b1;
     end
 
-    // Follow the new list over its last two entries, so the hold lead of a run that wraps the
-    // boundary is held even when it starts in the entry before the last
-    if ({1'b0, ne_last_r.start_ns} < i_next_pos_end) begin
-      new_hold = ne_last_r.hold || (ne_last_r.rise && ({1'b0, ne_last_r.rise_ns} < i_next_pos_end));
-    end else begin
-      new_hold = (ncount_r >= GCL_CNT_W'(2)) && ({1'b0, ne_prev_r.start_ns} < i_next_pos_end)
-          && (ne_prev_r.hold || (ne_prev_r.rise && ({1'b0, ne_prev_r.rise_ns} < i_next_pos_end)));
-    end
   end
 
   // Entry registers change at the end of this cycle
@@ -618,10 +462,6 @@ module sag_port_exec
   // Form the close times of the next cycle
   logic [15:0] cs_run;
   logic [15:0] co_run;
-  logic [15:0] cs_sw;
-  logic [15:0] co_sw;
-  logic [15:0] cs_pre;
-  logic [15:0] co_pre;
 
   always_comb begin
     logic [15:0] cs_f;
@@ -647,10 +487,6 @@ module sag_port_exec
       cs_run = i_next_decided ? cs_nfc : cs_nf;
       co_run = i_next_decided ? co_nfc : co_nf;
     end
-    cs_sw  = new_bs_r.c_nf ? 16'd0 : close16(D_W'(i_next_dist_bnd), sw_off_s_r);
-    co_sw  = new_bo_r.c_nf ? 16'd0 : close16(D_W'(i_next_dist_bnd), sw_off_o_r);
-    cs_pre = close16(D_W'(i_next_dist_bnd), y_s_r);
-    co_pre = close16(D_W'(i_next_dist_bnd), y_o_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -702,6 +538,9 @@ module sag_port_exec
   // One event per cycle while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (mode_r == EX_RUN && fire_s) |-> !ds1_nxt[D_W-1]);
+
+  // New list lead known before the decision
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_next_decided |-> lead_done);
 
   // Active count follows the switch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (act_r && $past(

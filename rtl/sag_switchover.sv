@@ -4,7 +4,7 @@ module sag_switchover
   import sag_pkg::*;
 #(
     parameter int unsigned PORTS = 8,
-    parameter int unsigned ARM_CYCLES = 22
+    parameter int unsigned ARM_CYCLES = 526
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,18 +20,23 @@ module sag_switchover
     input logic [     29:0]      i_base_ns,
 
     // Time from the cycle timer
-    input ptp_t             i_early_time,
+    input ptp_t             i_cycle_start,
+    input logic             i_cycle_start_ok,
     input logic             i_next_track,
     input logic [POS_W-1:0] i_next_pos,
     input logic             i_next_bnd,
+    input logic             i_next_exact,
     input logic             i_resync,
+    input logic             i_lookup,
     input logic             i_seek,
     input logic [POS_W-1:0] i_seek_pos,
 
     // Port executor control
-    output logic o_fetch_new,
-    output logic o_next_decided,
-    output logic o_next_swap,
+    output logic             o_fetch_new,
+    output logic             o_fetch_stop,
+    output logic [POS_W-1:0] o_lead_from,
+    output logic             o_next_decided,
+    output logic             o_next_swap,
 
     // Status of the current output cycle
     output logic                  o_decided,
@@ -138,39 +143,39 @@ module sag_switchover
     end
   end
 
-  // Compare the output time with A and B. An A before time zero wraps, so it counts as passed.
+  // Compare the start of the current hypercycle with A and B. An A before time zero wraps, so
+  // it counts as passed. The decision lies far from a boundary, so the start may lag a wrap.
   logic [4:0] cmp_a_r;
   logic [4:0] cmp_b_r;
-  logic [4:0] ge_a_r;
-  logic [4:0] ge_b_r;
+  logic       ge_a_r;
+  logic       ge_b_r;
+  logic [1:0] ge_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmp_a_r <= '0;
       cmp_b_r <= '0;
-      ge_a_r  <= '0;
-      ge_b_r  <= '0;
+      ge_a_r  <= 1'b0;
+      ge_b_r  <= 1'b0;
+      ge_ok_r <= '0;
     end else begin
+      ge_ok_r <= {ge_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
       cmp_a_r <= {
-        (i_early_time.sec[47:24] > asec_hi_r) || ((csec_r[47:24] == '0) && alo_borrow_r),
-        i_early_time.sec[47:24] == asec_hi_r,
-        i_early_time.sec[23:0] > asec_lo_r,
-        i_early_time.sec[23:0] == asec_lo_r,
-        i_early_time.ns >= ans_r
+        (i_cycle_start.sec[47:24] > asec_hi_r) || ((csec_r[47:24] == '0) && alo_borrow_r),
+        i_cycle_start.sec[47:24] == asec_hi_r,
+        i_cycle_start.sec[23:0] > asec_lo_r,
+        i_cycle_start.sec[23:0] == asec_lo_r,
+        i_cycle_start.ns >= ans_r
       };
       cmp_b_r <= {
-        i_early_time.sec[47:24] > bsec_hi_r,
-        i_early_time.sec[47:24] == bsec_hi_r,
-        i_early_time.sec[23:0] > bsec_lo_r,
-        i_early_time.sec[23:0] == bsec_lo_r,
-        i_early_time.ns >= bns_r
+        i_cycle_start.sec[47:24] > bsec_hi_r,
+        i_cycle_start.sec[47:24] == bsec_hi_r,
+        i_cycle_start.sec[23:0] > bsec_lo_r,
+        i_cycle_start.sec[23:0] == bsec_lo_r,
+        i_cycle_start.ns >= bns_r
       };
-      ge_a_r <= {
-        ge_a_r[3:0], cmp_a_r[4] || (cmp_a_r[3] && (cmp_a_r[2] || (cmp_a_r[1] && cmp_a_r[0])))
-      };
-      ge_b_r <= {
-        ge_b_r[3:0], cmp_b_r[4] || (cmp_b_r[3] && (cmp_b_r[2] || (cmp_b_r[1] && cmp_b_r[0])))
-      };
+      ge_a_r <= cmp_a_r[4] || (cmp_a_r[3] && (cmp_a_r[2] || (cmp_a_r[1] && cmp_a_r[0])));
+      ge_b_r <= cmp_b_r[4] || (cmp_b_r[3] && (cmp_b_r[2] || (cmp_b_r[1] && cmp_b_r[0])));
     end
   end
 
@@ -183,17 +188,19 @@ module sag_switchover
   logic cancel;
 
   // Decide only in the first window cycle, so a commit accepted after the decision point
-  // waits for the next hypercycle. A boundary that passed during a resynchronization of a
-  // decided switch swaps at the seek, before the lookup reads the lists.
+  // waits for the next hypercycle. Swap at the boundary while the position is exact, which
+  // holds after a step until the step itself reaches the position. A boundary that passed
+  // during a resynchronization, or that lies close ahead of its lookup, swaps at the seek,
+  // before the lookup reads the lists.
   assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
   assign cancel = i_sw_cancel && pend_r && !dec_r;
   assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
-      && ge_a_r[4];
+      && ge_ok_r[1] && i_cycle_start_ok && ge_a_r;
   assign force_swap = dec_r && i_seek && ((i_seek_pos < HALF_CYCLE) || (i_seek_pos >= SEEK_GUARD));
-  assign swap = dec_r && ((i_next_bnd && i_next_track && !i_resync) || force_swap);
+  assign swap = dec_r && ((i_next_bnd && i_next_exact && !i_lookup) || force_swap);
 
   // Arm the request ARM_CYCLES after it, once the change time is reduced and every executor
-  // holds the new entries
+  // holds the new entries and the lead of its new list
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r     <= 1'b0;
@@ -222,13 +229,15 @@ module sag_switchover
         dec_r <= 1'b0;
       end else if (decide) begin
         dec_r  <= 1'b1;
-        late_r <= ge_b_r[4];
+        late_r <= ge_b_r;
       end
     end
   end
 
   assign o_new_sched    = sched_r;
   assign o_fetch_new    = pend_r && (arm_cnt_r == CNT_W'(1));
+  assign o_fetch_stop   = cancel;
+  assign o_lead_from    = thr_r;
   assign o_next_decided = decide || (dec_r && !swap);
   assign o_next_swap    = swap;
 

@@ -122,8 +122,8 @@
     int unsigned pos = position_of(change_ns);
     first_boundary = pos == 0 ? change_ns : change_ns + 128'(CYCLE_NS - pos);
 
-    // The block needs 24 cycles after acceptance before it can decide
-    accept_ns = ns_at(accept_cycle + 24);
+    // The block needs 528 cycles after acceptance before it can decide
+    accept_ns = ns_at(accept_cycle + 528);
     switch_margin_ns = longint'(model.lcfg.switch_margin);
     switch_ns = first_boundary;
     while (switch_ns < accept_ns + 128'(switch_margin_ns)) switch_ns += 128'(CYCLE_NS);
@@ -167,14 +167,21 @@
     hold_level = e[24] || (e[25] && pos >= e[54:32]);
   endfunction
 
-  // Hold asked by the last two entries of the next list
-  function automatic logic next_last_hold(int p, int unsigned pos);
-    logic [63:0] e;
-    int n;
-    n = list_next[p].size();
-    for (int i = n - 1; i >= 0 && i >= n - 2; i--) begin
-      e = list_next[p][i];
-      if (pos >= e[22:0]) return e[24] || (e[25] && pos >= e[54:32]);
+  // Hold asked by the next list, set from the first position at or after the decision
+  // threshold at which the list asks for hold
+  function automatic logic next_lead_hold(int p, int unsigned pos);
+    longint threshold = longint'(CYCLE_NS) - switch_margin_ns;
+    int n = list_next[p].size();
+    for (int i = 0; i < n; i++) begin
+      logic [63:0] e = list_next[p][i];
+      longint start = longint'(e[22:0]);
+      longint stop = (i == n - 1) ? longint'(CYCLE_NS) : longint'(list_next[p][i+1][22:0]);
+      longint from = start;
+      if (stop <= threshold || !(e[24] || e[25])) continue;
+      if (!e[24] && longint'(e[54:32]) > start) from = longint'(e[54:32]);
+      if (from >= stop) continue;
+      if (from < threshold) from = threshold;
+      return longint'(pos) >= from;
     end
     return 0;
   endfunction
@@ -261,7 +268,7 @@
         end else begin
           look_up(p, use_next, pos, gate, level);
         end
-        if (decided && !safe) level = level | next_last_hold(p, pos);
+        if (decided && !safe) level = level | next_lead_hold(p, pos);
         expected_gate_prev[p] = expected_ready ? expected_gate[p] : gate;
         expected_gate[p] = gate;
         expected_hold[p] = level;

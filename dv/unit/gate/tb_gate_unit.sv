@@ -17,7 +17,7 @@ module tb_gate_unit;
 
   // The unit treats a commit as ready for decisions of output cycles from this many cycles
   // after the i_sw_ready pulse, while it reduces the change time and fetches the new lists.
-  localparam int READY_LAT = 24;
+  localparam int READY_LAT = 528;
 
   // List kinds
   localparam int K_PLAIN = 0;
@@ -26,13 +26,19 @@ module tb_gate_unit;
   localparam int K_DENSE = 3;
   localparam int K_SINGLE = 4;
   localparam int K_LEAD = 5;
+  localparam int K_TAIL = 6;
 
   // Hold advance of the list being built, and the start slot of the wrapping run of K_LEAD
   longint hold_adv = 64'sd1216;
   longint lead_slot = 64'sd31_249;
 
+  // Runs that end a K_TAIL list, as start and end slots, after a gap of 40 slots
+  longint tail_rs[$];
+  longint tail_re[$];
+
   // Expected lead instant per port, and the hold edge found before the switch
   longint lead_rise               [PORTS];
+  longint lead_edge               [PORTS];
   bit     lead_done               [PORTS];
   logic   lead_prev               [PORTS];
 
@@ -172,6 +178,10 @@ module tb_gate_unit;
   int     steps_expected;
   int     safe_expected;
 
+  // Holdover limit of the test, and garbage on the time input while it is not valid
+  int     holdover_cycles = HOLDOVER;
+  bit     garbage_time;
+
   // Generator state
   longint t0;
   longint rel_fs;
@@ -227,7 +237,7 @@ module tb_gate_unit;
     gvalid = 1'b1;
     win_at.push_back(gc);
     win_kind.push_back(2);
-    if (n > HOLDOVER) safe_expected++;
+    if (n > holdover_cycles) safe_expected++;
   endtask
 
   // Build one list from occupied runs in slots
@@ -269,6 +279,7 @@ module tb_gate_unit;
       tail0 = 31250 - 150;
       tail1 = (kind == K_SLOT0) ? 31250 - 10 : (kind == K_WRAP) ? 31250 - 4 : 31250 - 3;
       if (kind == K_LEAD) tail1 = lead_slot - 8;
+      if (kind == K_TAIL) tail1 = tail_rs[0] - 40;
       s = tail0;
       while (s < tail1 && rs.size() < 120) begin
         len = (kind == K_DENSE) ? 1 : 1 + $urandom_range(0, 3);
@@ -285,6 +296,12 @@ module tb_gate_unit;
       if (kind == K_LEAD) begin
         rs.push_back(lead_slot);
         re.push_back(31250);
+      end
+      if (kind == K_TAIL) begin
+        foreach (tail_rs[i]) begin
+          rs.push_back(tail_rs[i]);
+          re.push_back(tail_re[i]);
+        end
       end
     end
 
@@ -443,9 +460,9 @@ module tb_gate_unit;
         ext = longint'(c - lastv) * longint'(NOMINAL);
         mt[k] = tq[lastv] + ((ext + 64'sd16_777_215) >>> 24);
         mf[k] = tq[lastv] + (ext >>> 24);
-        safe_exp[k] = nbad > HOLDOVER;
-        ho_exp[k] = nbad <= HOLDOVER;
-        sync_exp[k] = nbad <= HOLDOVER;
+        safe_exp[k] = nbad > holdover_cycles;
+        ho_exp[k] = nbad <= holdover_cycles;
+        sync_exp[k] = nbad <= holdover_cycles;
       end
     end
 
@@ -658,6 +675,44 @@ module tb_gate_unit;
     commit_at(r, 1, 64'sd1000);
   endtask
 
+  // Decision and boundary in holdover: valid time drops before the decision point and comes
+  // back after the boundary, with garbage on the time input meanwhile
+  task automatic scenario_holdover_switch();
+    commit_at(100, 1, first_ctime);
+    adv_to(30_000);
+    step_by((CYC - 64'sd42_000) - now_pos(), 1'b1);
+    adv(300);
+    commit_at(gc, 2, 0);
+    adv_to(CYC - 64'sd9_000);
+    drop(holdover_cycles - 1500);
+    adv_to(20_000);
+    adv(200);
+  endtask
+
+  // Step across the boundary of a decided switch, forward from before it or backward from
+  // just after it, where the step reaches the input before the boundary reaches the outputs
+  int bnd_step_at;
+
+  task automatic scenario_step_boundary(input bit forward);
+    commit_at(100, 1, first_ctime);
+    adv_to(30_000);
+    step_by((CYC - 64'sd42_000) - now_pos(), 1'b1);
+    adv(300);
+    commit_at(gc, 2, 0);
+    if (forward) begin
+      adv_to(CYC - 64'sd2_000);
+      bnd_step_at = gc;
+      step_by(10_000, 1'b1);
+    end else begin
+      adv_to(CYC - 64'sd1);
+      adv(3);
+      bnd_step_at = gc;
+      step_by(-10_000, 1'b1);
+    end
+    adv_to(20_000);
+    adv(200);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "edges";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -681,6 +736,37 @@ module tb_gate_unit;
         $display("port %0d: run from slot %0d, hold advance %0d, lead at %0d, %0d entries", p,
                  lead_slot, hold_adv, lead_rise[p], lcnt[4][p]);
         if (lead_rise[p] > CYC - hold_adv) $fatal(1, "lead after the boundary minus the advance");
+        lead_edge[p] = lead_from(4, p);
+        if (lead_edge[p] < 0 || lead_edge[p] > lead_rise[p]) $fatal(1, "lead not covered");
+      end
+      hold_adv = 64'sd1216;
+    end
+
+    // List 4 ends in runs close together, so the hold lead of the last run spans several
+    // entries: runs at slots 31,247 and 31,249 with a hold advance of 1,280 ns, switched to
+    // from the default state, or runs on every other slot from 31,200 with a hold advance
+    // longer than the switch margin, switched to from list 1
+    if (test == "tail_hold" || test == "tail_hold_long") begin
+      if (test == "tail_hold") begin
+        hold_adv = 64'sd1280;
+        tail_rs = '{64'sd31_247, 64'sd31_249};
+        tail_re = '{64'sd31_248, 64'sd31_250};
+      end else begin
+        hold_adv = 64'sd20_000;
+        for (longint s = 31_200; s < 31_250; s += 2) begin
+          tail_rs.push_back(s);
+          tail_re.push_back(s + 1);
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        build_list(4, p, K_TAIL, 8'($urandom_range(1, 254)));
+        lead_edge[p] = lead_from(4, p);
+        lead_rise[p] = lead_edge[p];
+        $display("port %0d: %0d entries, new list hold from %0d, threshold %0d", p, lcnt[4][p],
+                 lead_edge[p], CYC - margin);
+        if (test == "tail_hold" && lead_edge[p] != 64'sd31_247 * SLOT - 64'sd1280) begin
+          $fatal(1, "tail_hold list asks for hold elsewhere");
+        end
       end
       hold_adv = 64'sd1216;
     end
@@ -754,6 +840,30 @@ module tb_gate_unit;
         start_time(64'sd80);
         scenario_ready_edge(1'b1);
       end
+      "tail_hold": begin
+        start_time(64'sd90);
+        commit_at(100, 4, first_ctime);
+        adv_to(20_000);
+        adv(200);
+      end
+      "tail_hold_long": begin
+        start_time(-64'sd90);
+        scenario_main(1, 4, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+      "holdover_switch": begin
+        holdover_cycles = 8000;
+        garbage_time = 1'b1;
+        start_time(64'sd300);
+        scenario_holdover_switch();
+      end
+      "step_over_boundary": begin
+        start_time(64'sd40);
+        scenario_step_boundary(1'b1);
+      end
+      "step_back_boundary": begin
+        start_time(-64'sd40);
+        scenario_step_boundary(1'b0);
+      end
       "wrap_lead": begin
         start_time(64'sd50);
         commit_at(100, 4, first_ctime);
@@ -793,6 +903,11 @@ module tb_gate_unit;
   int           late_seen;
   int           last_bad     [int];
   int           edge_at      [    8];
+  int           new_hold_checked;
+  int           model_swap_cycle;
+  int           dut_swap_cycle = -1;
+  bit           holdover_switch_seen;
+  logic   [7:0] gate_prev    [PORTS];
 
   function automatic longint sat16(input longint v);
     return (v >= 64'shFFFF) ? 64'shFFFF : ((v < 0) ? 0 : v);
@@ -839,16 +954,35 @@ module tb_gate_unit;
     return (lcnt[li][p] == 1) ? CYC : longint'(lists[li][p][1].start_ns);
   endfunction
 
-  // Hold of the new list at x, following its last two entries and released before them
-  function automatic bit new_hold(input int li, input int p, input longint x);
-    gcl_entry_t e;
-    int n;
-    n = lcnt[li][p];
-    for (int i = n - 1; i >= 0 && i >= n - 2; i--) begin
-      e = lists[li][p][i];
-      if (longint'(e.start_ns) <= x) return e.hold || (e.rise && longint'(e.rise_ns) <= x);
+  // First position at or after the decision threshold at which the new list asks for hold,
+  // or -1 when it asks for none there
+  function automatic longint lead_from(input int li, input int p);
+    longint thr;
+    int     n;
+    thr = CYC - margin;
+    n   = lcnt[li][p];
+    for (int i = 0; i < n; i++) begin
+      gcl_entry_t e;
+      longint     s;
+      longint     x_end;
+      longint     from;
+      e     = lists[li][p][i];
+      s     = longint'(e.start_ns);
+      x_end = (i == n - 1) ? CYC : longint'(lists[li][p][i+1].start_ns);
+      if (x_end <= thr || !(e.hold || e.rise)) continue;
+      from = s;
+      if (!e.hold && longint'(e.rise_ns) > s) from = longint'(e.rise_ns);
+      if (from >= x_end) continue;
+      return (from < thr) ? thr : from;
     end
-    return 1'b0;
+    return -64'sd1;
+  endfunction
+
+  // Hold of the new list before the switch
+  function automatic bit new_hold(input int li, input int p, input longint x);
+    longint h;
+    h = lead_from(li, p);
+    return h >= 0 && x >= h;
   endfunction
 
   task automatic mismatch(input int k, input string what, input longint got, input longint exp);
@@ -972,6 +1106,31 @@ module tb_gate_unit;
       if (gate_state[p] !== g_exp[p] || hold[p] !== h_exp[p]) bad_gate = 1'b1;
       if (close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) bad_gate = 1'b1;
     end
+    // Hold never below the new list's own hold between the threshold and the switch
+    if (win && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
+      for (int p = 0; p < PORTS; p++) begin
+        int j;
+        bit need;
+        j = find_entry(m_new, p, px);
+        need = lists[m_new][p][j].hold
+            || (lists[m_new][p][j].rise && longint'(lists[m_new][p][j].rise_ns) <= px);
+        if (need) new_hold_checked++;
+        if (need && hold[p] !== 1'b1) mismatch(k, $sformatf("hold[%0d] below the new list", p),
+                                               hold[p], 1);
+      end
+    end
+
+    // After the swap a gate changes only to the new list's value, also while resynchronizing
+    if (dut_swap_cycle >= 0 && k > dut_swap_cycle && k <= dut_swap_cycle + RECOVER && skip[k]
+        && !safe_exp[k]) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (gate_state[p] !== gate_prev[p] && gate_state[p] !== g_exp[p]) begin
+          mismatch(k, $sformatf("gate[%0d] change after the swap", p), gate_state[p], g_exp[p]);
+        end
+      end
+    end
+    for (int p = 0; p < PORTS; p++) gate_prev[p] = gate_state[p];
+
     if (skip[k]) begin
       if (bad_gate) note_recovery(k);
     end else begin
@@ -1007,15 +1166,16 @@ module tb_gate_unit;
     end
 
     // Find each port's hold edge of the wrapping run's lead before the first switch
-    if (test == "wrap_lead" && win && !m_act) begin
+    if ((test == "wrap_lead" || test == "tail_hold") && win && !m_act) begin
       for (int p = 0; p < PORTS; p++) begin
         if (hold[p] === 1'b1 && lead_prev[p] === 1'b0 && !lead_done[p]) begin
           lead_done[p] = 1'b1;
-          if (lead_rise[p] < pk || lead_rise[p] > px) begin
-            mismatch(k, $sformatf("lead edge[%0d] at pos", p), pk, lead_rise[p]);
+          // A lead from before the decision rises in the decision cycle
+          if ((lead_edge[p] < pk && k != m_kd) || lead_edge[p] > px) begin
+            mismatch(k, $sformatf("lead edge[%0d] at pos", p), pk, lead_edge[p]);
           end else begin
-            $display("[%0t] port %0d: hold lead rises at %0d in cycle %0d (%0d to %0d)", $time, p,
-                     lead_rise[p], k, pk, px);
+            $display("[%0t] port %0d: hold rises at %0d for the lead at %0d in cycle %0d (%0d to %0d)",
+                     $time, p, lead_edge[p], lead_rise[p], k, pk, px);
           end
         end
       end
@@ -1030,6 +1190,8 @@ module tb_gate_unit;
       m_dec  = 1'b0;
       m_pend = 1'b0;
       m_swaps++;
+      model_swap_cycle = k;
+      if (ho_exp[k] && ho_exp[m_kd]) holdover_switch_seen = 1'b1;
       if (m_late) m_lates++;
       $display("[%0t] model: swap at cycle %0d", $time, k);
     end
@@ -1073,7 +1235,7 @@ module tb_gate_unit;
     cfg.nominal_inc = NOMINAL;
     cfg.inc_min = 8'd1;
     cfg.inc_max = (test == "fast") ? 8'd4 : 8'd3;
-    cfg.holdover = HOLDOVER;
+    cfg.holdover = 32'(holdover_cycles);
     for (int p = 0; p < PORTS; p++) begin
       cfg.port_cfg[p].dflt = 8'($urandom());
       cfg.port_cfg[p].safe = 8'($urandom());
@@ -1093,6 +1255,10 @@ module tb_gate_unit;
       ptp_valid = vq[cyc];
       ptp_sec = 48'(tq[cyc] / NSEC);
       ptp_ns = 32'(tq[cyc] % NSEC);
+      if (garbage_time && !vq[cyc]) begin
+        ptp_sec = {16'($urandom()), 32'($urandom())};
+        ptp_ns  = 32'($urandom_range(0, 999_999_999));
+      end
       sw_ready = 1'b0;
       sw_cancel = 1'b0;
       if (ev_ready.exists(cyc)) begin
@@ -1131,7 +1297,11 @@ module tb_gate_unit;
       end
       if (step === 1'b1) step_seen++;
       if (safe_enter === 1'b1) safe_seen++;
-      if (swap === 1'b1) swap_seen++;
+      if (swap === 1'b1) begin
+        swap_seen++;
+        dut_swap_cycle = cyc;
+        $display("[%0t] swap seen at cycle %0d", $time, cyc);
+      end
       if (late === 1'b1) late_seen++;
       if (cyc % 20000 == 0)
         $display("[%0t] cycle %0d, %0d checked, %0d errors", $time, cyc, checked, errors);
@@ -1166,13 +1336,40 @@ module tb_gate_unit;
     if (swap_seen != m_swaps) errors++;
     if (late_seen != m_lates) errors++;
     if (checked < 1000) errors++;
-    if (test == "wrap_lead") begin
+    if (test == "wrap_lead" || test == "tail_hold") begin
       for (int p = 0; p < PORTS; p++) begin
         if (!lead_done[p]) begin
           $display("port %0d: no hold lead seen before the switch", p);
           errors++;
         end
       end
+    end
+    $display("cycles with hold asked by the new list before the switch: %0d", new_hold_checked);
+    if ((test == "tail_hold" || test == "tail_hold_long") && new_hold_checked < 1000) begin
+      $display("the new list's tail hold was not exercised");
+      errors++;
+    end
+    if (test == "step_back_boundary" || test == "step_over_boundary") begin
+      $display("step at input cycle %0d, boundary in the model at cycle %0d, swap at cycle %0d",
+               bnd_step_at, model_swap_cycle, dut_swap_cycle);
+    end
+
+    // A boundary that the outputs reach before the step swaps in its own cycle
+    if (test == "step_back_boundary" && (dut_swap_cycle != model_swap_cycle
+        || model_swap_cycle < bnd_step_at + 4 || model_swap_cycle >= bnd_step_at + LEAD)) begin
+      $display("step_back_boundary expects the swap at the boundary after the step is seen");
+      errors++;
+    end
+
+    // A boundary that the step carries the time past swaps when the lookup starts
+    if (test == "step_over_boundary" && (dut_swap_cycle < model_swap_cycle
+        || dut_swap_cycle > bnd_step_at + RECOVER)) begin
+      $display("step_over_boundary expects the swap within the resynchronization");
+      errors++;
+    end
+    if (test == "holdover_switch" && (m_swaps != 2 || !holdover_switch_seen)) begin
+      $display("holdover_switch expects the second switch in holdover");
+      errors++;
     end
     if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
       $display("change_range expects 7 switches of which 4 late in the model");
