@@ -45,9 +45,19 @@ these models behind its ports:
 After each commit every shadow list word, list length, filter table word and
 placement record of a placed stream is read back and compared with the
 model. The gate monitor checks every output cycle's gate states and hold
-against the model's active lists and the time of that cycle. The wire monitor
-checks that every scheduled frame starts inside its own window and that no
-preemptable fragment is on the wire when an express window opens.
+against the model's active lists and the time of that cycle. Between the
+decision and the boundary, hold must be set wherever the old list or the last
+two entries of the new list hold, and a hold that rises earlier is only
+counted. ``tb_top.switch_new_tail_hold`` requires hold wherever any entry of
+the new list holds. The wire monitor checks that every scheduled frame starts
+inside its own window and that no preemptable fragment is on the wire when an
+express window opens.
+
+The filter monitor checks every response against the model's active filter
+table and placement records. A request accepted before the switch cycle whose
+response comes in or after it may take the old or the new schedule, but its
+pass decision and its eligibility slots must come from the same one, and no
+such request may take the old schedule after an earlier one took the new.
 
 Test plan
 ---------
@@ -90,13 +100,21 @@ reach it.
    * - Steps across the boundary and across a pending switch
      - ``tb_top.step_boundary``, ``tb_top.step_pending_switch``,
        ``tb_gate_unit.step_over_boundary``, ``tb_gate_unit.step_back_boundary``
+   * - Steps of 10 us across the boundary of a decided switch, forward and
+       backward, with filter requests around the boundary
+     - ``tb_top.switch_step_forward_boundary``,
+       ``tb_top.switch_step_backward_boundary``
    * - Valid dropout shorter and longer than holdover, a switch decided and
        taken in holdover
      - ``tb_top.dropout_short``, ``tb_top.dropout_long``,
-       ``tb_gate_unit.holdover_switch``
-   * - New list hold lead over several entries before a switch
-     - ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``,
-       ``tb_gate_unit.wrap_lead``
+       ``tb_top.switch_decide_holdover``, ``tb_gate_unit.holdover_switch``
+   * - New list hold lead over several entries before a switch, with runs
+       close together at its end
+     - ``tb_top.switch_new_tail_hold``, ``tb_gate_unit.tail_hold``,
+       ``tb_gate_unit.tail_hold_long``, ``tb_gate_unit.wrap_lead``
+   * - Filter requests in every cycle around a switch that moves their gates
+       and windows
+     - ``tb_top.switch_filter_inflight``
    * - Babbling port with full preemptable queues
      - ``tb_top.target_babble_flood``
    * - Filter requests in every slot from 32 cycles before to 32 cycles

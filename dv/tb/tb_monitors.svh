@@ -27,6 +27,7 @@
   logic [63:0] list_active[PORTS][$];
   logic [63:0] list_next[PORTS][$];
   int unsigned entry_cached[PORTS];
+  int unsigned next_cached[PORTS];
   longint      last_valid_cycle;
   bit          time_seen;
   window_t     windows[$];
@@ -39,6 +40,9 @@
   bit          expected_ready;
   bit          in_safe;
   int unsigned printed;
+  longint      hold_late_cycles[PORTS];
+  longint      hold_early_cycles[PORTS];
+  bit          hold_whole_next = 0;
 
   // Wire monitor state
   int unsigned allow_discards = 0;
@@ -66,6 +70,30 @@
   int          responded[PORTS];
   bit          route_frames = 1;
 
+  // Filter responses in flight at a switch
+  typedef struct {
+    int     port;
+    int     handle;
+    longint accepted_at;
+    longint cycle;
+    int     bank;
+    bit     either;
+    bit     pass;
+    int     n;
+    logic [7:0] egress;
+    string  diff;
+  } judgment_t;
+
+  cfg_t        cfg_before_switch;
+  int          swaps_seen;
+  bit          log_responses;
+  judgment_t   judgments[$];
+  int unsigned judged_old;
+  int unsigned judged_new;
+  int unsigned judged_either;
+  longint      newest_new_accept;
+  int unsigned order_errors;
+
   function automatic void monitor_reset();
     schedule_active = 0;
     switch_pending = 0;
@@ -78,7 +106,16 @@
       list_active[p].delete();
       list_next[p].delete();
       entry_cached[p] = 0;
+      next_cached[p] = 0;
+      hold_late_cycles[p] = 0;
+      hold_early_cycles[p] = 0;
     end
+    judgments.delete();
+    judged_old = 0;
+    judged_new = 0;
+    judged_either = 0;
+    newest_new_accept = -1;
+    order_errors = 0;
     for (int i = 0; i < STREAMS; i++) begin
       violations[i] = 0;
       blocked[i] = 0;
@@ -130,6 +167,7 @@
     switch_late = switch_ns != first_boundary;
     for (int p = 0; p < PORTS; p++) begin
       list_next[p].delete();
+      next_cached[p] = 0;
       for (int j = 0; j < model.shadow_count(p); j++) list_next[p].push_back(model.shadow_gcl(p, j));
     end
     switch_pending = 1;
@@ -150,7 +188,7 @@
       hold_level = 0;
       return;
     end
-    j = use_next ? 0 : entry_cached[p];
+    j = use_next ? next_cached[p] : entry_cached[p];
     if (j >= n) j = 0;
     e = use_next ? list_next[p][j] : list_active[p][j];
     if (e[22:0] > pos) j = 0;
@@ -161,7 +199,8 @@
       if (following[22:0] > pos) break;
       j++;
     end
-    if (!use_next) entry_cached[p] = j;
+    if (use_next) next_cached[p] = j;
+    else entry_cached[p] = j;
     e = use_next ? list_next[p][j] : list_active[p][j];
     gate = e[63:56];
     hold_level = e[24] || (e[25] && pos >= e[54:32]);
@@ -226,6 +265,8 @@
       bit safe;
       bit decided;
       bit use_next;
+      logic [7:0] next_gate;
+      logic next_level;
 
       watch_input(k);
       if (u_ptp.valid_at(k)) begin
@@ -251,6 +292,12 @@
         switch_pending = 0;
         schedule_active = 1;
         switch_cycle = k;
+        cfg_before_switch = model.active_cfg;
+        newest_new_accept = -1;
+        judged_old = 0;
+        judged_new = 0;
+        judged_either = 0;
+        swaps_seen++;
         model.swap();
       end
       decided = switch_pending && k_abs + 128'(switch_margin_ns) >= switch_ns;
@@ -268,7 +315,15 @@
         end else begin
           look_up(p, use_next, pos, gate, level);
         end
-        if (decided && !safe) level = level | next_lead_hold(p, pos);
+        // Before the switch, hold covers the new list's lead, and the whole new list where a
+        // test asks for it
+        if (decided && !safe) begin
+          level = level | next_lead_hold(p, pos);
+          if (hold_whole_next) begin
+            look_up(p, 1, pos, next_gate, next_level);
+            level = level | next_level;
+          end
+        end
         expected_gate_prev[p] = expected_ready ? expected_gate[p] : gate;
         expected_gate[p] = gate;
         expected_hold[p] = level;
@@ -281,7 +336,11 @@
         if (gate_state[p] !== expected_gate[p] || hold[p] !== expected_hold[p]) begin
           if (win >= 0) begin
             windows[win].last_mismatch = k;
+          end else if (decided && !safe && gate_state[p] === expected_gate[p] && hold[p] === 1'b1) begin
+            // Early hold before a switch is allowed, so it is only counted
+            hold_early_cycles[p]++;
           end else begin
+            if (decided && !safe && hold[p] === 1'b0 && expected_hold[p]) hold_late_cycles[p]++;
             gate_mismatches++;
             if (printed < 12) begin
               printed++;
@@ -319,9 +378,10 @@
   end
 
   // Expected filter response
-  function automatic void expect_filter(int p, flt_req_t req, output bit pass, output int reason,
-                                        output int n_out, output int h_out);
+  function automatic void expect_filter(int p, flt_req_t req, bit previous, output bit pass,
+                                        output int reason, output int n_out, output int h_out);
     logic [63:0] word;
+    cfg_t c = previous ? cfg_before_switch : model.active_cfg;
     longint a;
     longint h;
     longint q;
@@ -339,7 +399,7 @@
       pass = reason == R_PASS;
       return;
     end
-    word = model.ft_active[i];
+    word = previous ? model.ft_shadow[i] : model.ft_active[i];
     if (!word[0]) begin
       reason = R_INACTIVE;
       return;
@@ -360,7 +420,7 @@
                  % longint'(NS_PER_SEC));
     h = a / CYCLE_NS;
     q = a % CYCLE_NS;
-    v = q + longint'(model.active_cfg.arrival_early) - longint'(word[48:26]);
+    v = q + longint'(c.arrival_early) - longint'(word[48:26]);
     if (v < 0) begin
       v += CYCLE_NS;
       h = (h + HYPER_PER_SEC - 1) % HYPER_PER_SEC;
@@ -372,7 +432,7 @@
     n = v / period;
     n_out = int'(n);
     h_out = int'(h);
-    if (v - n * period > longint'(model.active_cfg.arrival_early + model.active_cfg.arrival_late)) begin
+    if (v - n * period > longint'(c.arrival_early + c.arrival_late)) begin
       reason = R_GATE_CLOSED;
       return;
     end
@@ -408,43 +468,99 @@
     end
   endfunction
 
+  // How a response differs from one schedule, empty when it matches
+  function automatic string response_diff(flt_req_t req, flt_rsp_t rsp, bit previous, bit pass,
+                                          int reason, int n);
+    logic [63:0] word = previous ? model.ft_shadow[req.handle] : model.ft_active[req.handle];
+    if (rsp.pass !== pass || rsp.reason !== 3'(reason))
+      return $sformatf("pass %0d reason %0d, expected %0d %0d", rsp.pass, rsp.reason, pass, reason);
+    if (!pass) return "";
+    if (!req.match)
+      return rsp.egress !== 8'h00 ? $sformatf("unmatched pass with egress %02h", rsp.egress) : "";
+    if (rsp.egress !== word[11:4] || rsp.cls !== word[14:12])
+      return $sformatf("egress %02h class %0d, expected %02h %0d", rsp.egress, rsp.cls, word[11:4],
+                       word[14:12]);
+    for (int e = 0; e < PORTS; e++) begin
+      int unsigned slot;
+      if (!word[4+e]) continue;
+      slot = previous ? model.rec_shadow[e][16*req.handle+n] : model.rec_active[e][16*req.handle+n];
+      if (rsp.elig[e] !== SLOT_W'(slot))
+        return $sformatf("instance_index %0d port %0d slot %0d, expected %0d", n, e, rsp.elig[e],
+                         slot);
+    end
+    return "";
+  endfunction
+
   // Check and route one response of port p
   function automatic void take_response(int p, flt_req_t req, longint accepted_at, flt_rsp_t rsp);
     bit pass;
     int reason;
     int n;
     int h;
+    bit pass_old;
+    int reason_old;
+    int n_old;
+    int h_old;
+    string diff;
+    string diff_old;
+    int schedule;
     responses++;
-    expect_filter(p, req, pass, reason, n, h);
     if (response_latency < 0) response_latency = u_ptp.cycle - accepted_at;
     else if (u_ptp.cycle - accepted_at != response_latency && response_errors < 10) begin
       response_errors++;
       fail($sformatf("port %0d response latency %0d, first was %0d", p, u_ptp.cycle - accepted_at,
                      response_latency));
     end
-    if (rsp.pass !== pass || rsp.reason !== 3'(reason)) begin
+    expect_filter(p, req, 0, pass, reason, n, h);
+    diff = response_diff(req, rsp, 0, pass, reason, n);
+    schedule = 1;
+
+    // A request in flight at the switch takes either schedule, but all of it from one
+    if (schedule_active && accepted_at < switch_cycle && u_ptp.cycle >= switch_cycle) begin
+      expect_filter(p, req, 1, pass_old, reason_old, n_old, h_old);
+      diff_old = response_diff(req, rsp, 1, pass_old, reason_old, n_old);
+      if (diff == "" && diff_old == "") begin
+        schedule = 2;
+        judged_either++;
+      end else if (diff_old == "") begin
+        schedule = 0;
+        judged_old++;
+        pass = pass_old;
+        reason = reason_old;
+        n = n_old;
+        h = h_old;
+        diff = "";
+        if (newest_new_accept >= 0) begin
+          order_errors++;
+          fail($sformatf("port %0d handle %0d accepted at %0d matches only the old schedule, after a request accepted at %0d matched only the new one",
+                         p, req.handle, accepted_at, newest_new_accept));
+        end
+      end else if (diff == "") begin
+        judged_new++;
+        newest_new_accept = accepted_at;
+      end else begin
+        diff = $sformatf("%s under the new schedule, %s under the old one", diff, diff_old);
+      end
+    end
+    if (diff != "") begin
       response_errors++;
       if (response_errors < 10)
-        fail($sformatf("port %0d handle %0d ts %0d: pass %0d reason %0d, expected %0d %0d", p,
-                       req.handle, req.ts_ns, rsp.pass, rsp.reason, pass, reason));
-    end else if (pass && req.match) begin
-      logic [63:0] word = model.ft_active[req.handle];
-      if (rsp.egress !== word[11:4] || rsp.cls !== word[14:12]) begin
-        response_errors++;
-        fail($sformatf("port %0d handle %0d: egress %02h class %0d, expected %02h %0d", p,
-                       req.handle, rsp.egress, rsp.cls, word[11:4], word[14:12]));
-      end
-      for (int e = 0; e < PORTS; e++) begin
-        if (!word[4+e]) continue;
-        if (rsp.elig[e] !== SLOT_W'(model.rec_active[e][16*req.handle+n])) begin
-          response_errors++;
-          fail($sformatf("handle %0d instance_index %0d port %0d: slot %0d, expected %0d", req.handle, n,
-                         e, rsp.elig[e], model.rec_active[e][16*req.handle+n]));
-        end
-      end
-    end else if (pass && rsp.egress !== 8'h00) begin
-      response_errors++;
-      fail($sformatf("port %0d unmatched pass with egress %02h", p, rsp.egress));
+        fail($sformatf("port %0d handle %0d ts %0d accepted at %0d: %s", p, req.handle, req.ts_ns,
+                       accepted_at, diff));
+    end
+    if (log_responses) begin
+      judgment_t j;
+      j.port = p;
+      j.handle = req.handle;
+      j.accepted_at = accepted_at;
+      j.cycle = u_ptp.cycle;
+      j.bank = diff != "" ? -1 : schedule == 0 ? swaps_seen - 1 : swaps_seen;
+      j.either = schedule == 2;
+      j.pass = rsp.pass;
+      j.n = n;
+      j.egress = rsp.egress;
+      j.diff = diff;
+      judgments.push_back(j);
     end
     account(p, req, reason, n, h);
     if (route_frames && pass && req.match) schedule_frame(req, rsp, n);
@@ -580,6 +696,10 @@
                    gate_checks, gate_mismatches, slot_mismatches, responses));
     note($sformatf("wire: %0d scheduled starts, %0d outside, worst start %0d ns, %0d opens, %0d with a fragment",
                    wire_checked, wire_outside, worst_start_delay, window_opens, fragments_at_open));
+    for (int p = 0; p < PORTS; p++)
+      if (hold_early_cycles[p] != 0 || hold_late_cycles[p] != 0)
+        note($sformatf("port %0d before a switch: hold early in %0d cycles, late in %0d", p,
+                       hold_early_cycles[p], hold_late_cycles[p]));
     if (u_apb.timeouts != 0) fail("APB transfer timed out");
     if (bad_pops != 0) fail("pop of an empty queue or not one-hot");
     if (mm_errors != 0) fail("MAC merge protocol error");

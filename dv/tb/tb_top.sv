@@ -187,6 +187,7 @@ module tb_top;
   `include "review_tests.svh"
   `include "switch_traffic_tests.svh"
   `include "perf_tests.svh"
+  `include "fault_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -216,6 +217,7 @@ module tb_top;
     if (!found) review_dispatch(test_name, found);
     if (!found) switch_traffic_dispatch(test_name, found);
     if (!found) perf_dispatch(test_name, found);
+    if (!found) fault_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
