@@ -27,13 +27,13 @@ given.
        boundary on 4 of 7 ports. With a run at slot 0 whose 1,536 ns lead
        covers four entries, hold rises 2,560 ns late.
    * - ``tb_top.switch_filter_inflight``
-     - A request accepted 19 to 5 cycles before the boundary cycle takes its
+     - A request accepted 18 to 4 cycles before the boundary cycle takes its
        pass decision from the old filter table and its eligibility slots from
-       the new placement records (4 of 130 frames).
+       the new placement records (4 of 195 frames).
    * - ``tb_top.switch_step_forward_boundary``
      - The in-flight fault above. With a forward step of 10 us over the
-       boundary, the filter table becomes active about 7 cycles after the
-       boundary cycle, and port 1 shows entry 0 of the new list (scheduled
+       boundary, a request accepted in the boundary cycle still takes the old
+       filter table, and port 1 shows entry 0 of the new list (scheduled
        gates open, hold set) during the resynchronization although the time
        is 5 us past the boundary.
    * - ``tb_top.switch_step_backward_boundary``

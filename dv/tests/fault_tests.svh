@@ -4,12 +4,13 @@
 /* verilator lint_off WIDTHEXPAND */
 
   localparam logic [127:0] ZS_PER_NS_W = 128'd1_000_000_000_000;
-  localparam int unsigned INFLIGHT_STREAMS = 130;
+  localparam int unsigned INFLIGHT_PORTS = 3;
+  localparam int unsigned INFLIGHT_STREAMS = INFLIGHT_PORTS * 65;
   localparam int unsigned INFLIGHT_GATE_NS = 30_000;
   localparam int unsigned INFLIGHT_FAR = 4_000_000;
   localparam int unsigned INFLIGHT_SHIFT = 15_000;
   localparam int unsigned INFLIGHT_BYTES = 64;
-  localparam int unsigned TAIL_STREAM = 200;
+  localparam int unsigned TAIL_STREAM = 255;
 
   logic [63:0] lists_before[PORTS][$];
   int unsigned inflight_starts;
@@ -276,11 +277,22 @@
                    window_opens, fragments_at_open));
   endtask
 
+  // Egress port of in-flight stream i. Each kind has ports of its own, so that a frame
+  // stranded on one schedule never meets a window of the other.
+  function automatic int unsigned inflight_egress(int unsigned i);
+    int unsigned ingress = i % INFLIGHT_PORTS;
+    case ((i / 2) % 3)
+      0: return 3 + ingress % 2;
+      1: return 5 + ingress % 2;
+      default: return (ingress + 1) % INFLIGHT_PORTS;
+    endcase
+  endfunction
+
   // Stream i of the in-flight list. Kind 0 passes frames near the boundary on the old
   // schedule only, kind 1 on the new one only, and kind 2 on both with windows 30 us apart.
   task automatic load_inflight_stream(int unsigned i, bit new_list);
     int unsigned kind = (i / 2) % 3;
-    int unsigned ingress = i % 2;
+    int unsigned ingress = i % INFLIGHT_PORTS;
     longint q0 = CYCLE_NS - 8 * (INFLIGHT_BYTES + 8);
     longint offset;
     case (kind)
@@ -289,8 +301,8 @@
       default: offset = new_list ? q0 + INFLIGHT_SHIFT : q0 - INFLIGHT_SHIFT;
     endcase
     offset = offset % CYCLE_NS;
-    load_stream(i, 16'h2000 + i, 8'h01 << (2 + 2 * kind + ingress), ingress, 7, 8000,
-                INFLIGHT_BYTES, 1, offset, 200_000);
+    load_stream(i, 16'h2000 + i, 8'h01 << inflight_egress(i), ingress, 7, 8000, INFLIGHT_BYTES,
+                1, offset, 200_000);
   endtask
 
   // Every in-flight stream, and a window at the list end on port 1 in the new list only
@@ -308,19 +320,23 @@
     bench_write(A_ARRIVAL_LATE, INFLIGHT_GATE_NS);
   endtask
 
-  // One frame per stream, two ports, every cycle from 32 cycles before the boundary cycle
+  // One frame per stream on each of ports 0 to 2, every cycle from 32 cycles before to 32
+  // cycles after the boundary cycle
   task automatic send_inflight_frames(longint k_boundary);
     for (int j = 0; j < INFLIGHT_STREAMS; j++) begin
       flt_req_t req;
-      longint k = k_boundary - 32 + j / 2;
+      longint k = k_boundary - 32 + j / INFLIGHT_PORTS;
       req = '0;
       req.match = 1;
       req.handle = 8'(j);
       req.cls = 3'd7;
       req.len = BYTES_W'(INFLIGHT_BYTES);
       req.ts_ns = 32'((ns_at(k) - 128'(8 * (INFLIGHT_BYTES + 8))) % NS_PER_SEC_W);
-      if (j % 2 == 0) g_port[0].u_parser.send(req, k, 0);
-      else g_port[1].u_parser.send(req, k, 0);
+      case (j % INFLIGHT_PORTS)
+        0: g_port[0].u_parser.send(req, k, 0);
+        1: g_port[1].u_parser.send(req, k, 0);
+        default: g_port[2].u_parser.send(req, k, 0);
+      endcase
     end
     frames_sent += INFLIGHT_STREAMS;
     response_errors = 0;
@@ -400,16 +416,17 @@
     boundary = switch_ns;
     for (int kind = 0; kind < 3; kind++) begin
       int i = 2 * kind;
-      note($sformatf("kind %0d: port %0d window at slot %0d, moves to slot %0d", kind, 2 + 2 * kind,
-                     model.rec_active[2+2*kind][16*i], model.rec_shadow[2+2*kind][16*i]));
-      check(model.rec_active[2+2*kind][16*i] != model.rec_shadow[2+2*kind][16*i],
+      int e = inflight_egress(i);
+      note($sformatf("kind %0d: port %0d window at slot %0d, moves to slot %0d", kind, e,
+                     model.rec_active[e][16*i], model.rec_shadow[e][16*i]));
+      check(model.rec_active[e][16*i] != model.rec_shadow[e][16*i],
             $sformatf("kind %0d window does not move", kind));
     end
     approach_switch(7_700_000);
     k_boundary = cycle_holding(boundary);
     old_bank = swaps_seen;
     send_inflight_frames(k_boundary);
-    note($sformatf("%0d frames on ports 0 and 1 from cycle %0d to %0d, boundary cycle %0d",
+    note($sformatf("%0d frames on ports 0 to 2 from cycle %0d to %0d, boundary cycle %0d",
                    INFLIGHT_STREAMS, k_boundary - 32, k_boundary + 32, k_boundary));
     wait_switch();
     check(switch_cycle == k_boundary, $sformatf("switch in cycle %0d, boundary cycle %0d",
