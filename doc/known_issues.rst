@@ -18,31 +18,18 @@ given.
 
    * - Test
      - Reason
-   * - ``tb_top.switch_new_tail_hold``
-     - Before a switch, hold follows only the new list's last two entries.
-       With runs ending at slot 31,247 and starting at slot 31,249 and
-       ``HOLD_ADVANCE`` 1,280 ns, hold rises 2,048 ns after the new list asks
-       for it and 512 ns before the boundary, and a preemptable frame started
-       in the last 600 ns is still on the wire when the window opens at the
-       boundary on 4 of 7 ports. With a run at slot 0 whose 1,536 ns lead
-       covers four entries, hold rises 2,560 ns late.
-   * - ``tb_top.switch_filter_inflight``
-     - A request accepted 18 to 4 cycles before the boundary cycle takes its
-       pass decision from the old filter table and its eligibility slots from
-       the new placement records (4 of 195 frames).
    * - ``tb_top.switch_step_forward_boundary``
-     - The in-flight fault above. With a forward step of 10 us over the
-       boundary, a request accepted in the boundary cycle still takes the old
-       filter table, and port 1 shows entry 0 of the new list (scheduled
-       gates open, hold set) during the resynchronization although the time
-       is 5 us past the boundary.
+     - With a forward step of 10 us from 5 us before the boundary of a
+       decided switch, a request accepted in the boundary cycle still takes
+       the old filter table (dropped with reason 6), two requests accepted
+       just before it get new-schedule slots, and port 1 shows entry 0 of the
+       new list (scheduled gates open, hold set) during the
+       resynchronization although the time is 5 us past the boundary.
    * - ``tb_top.switch_step_backward_boundary``
-     - A backward step of 10 us that reaches the outputs 3 cycles after the
-       boundary cycle, and so reaches the time input before it, leaves every
-       bank on the old schedule until the time passes the boundary again
-       10 us later. Filter responses and the gates of port 1 follow the old
-       schedule meanwhile. The in-flight fault appears with a step 2 us after
-       the boundary.
+     - With a backward step of 10 us from 2 us after the boundary, frames
+       passed on the new schedule start twice on their ports, because the
+       new list's last 10 us run again before the boundary is reached once
+       more.
 
 Not built yet
 -------------
