@@ -26,10 +26,10 @@ given.
        new list (scheduled gates open, hold set) during the
        resynchronization although the time is 5 us past the boundary.
    * - ``tb_top.switch_step_backward_boundary``
-     - With a backward step of 10 us from 2 us after the boundary, frames
-       passed on the new schedule start twice on their ports, because the
-       new list's last 10 us run again before the boundary is reached once
-       more.
+     - With a backward step of 10 us from 2 us after the boundary, the test
+       counts two starts on their egress port for each of several frames
+       passed on the new schedule, where it expects one. The cause is not
+       yet found.
 
 Not built yet
 -------------
