@@ -22,10 +22,21 @@ run_bench() {
   fi
   local skip=/dev/null
   [ "$name" = top ] && [ -z "${FULL:-}" ] && skip=dv/tests/coverage_skip.txt
-  grep -v '^#' "$list" | awk 'NF {print $1}' | grep -vxF -f <(grep -v '^#' "$skip") \
-    | xargs -P "$JOBS" -I{} bash -c 'echo "coverage: '"$name"'.{}"; "$0/obj/V$1" +TEST={} +SEED="$2" \
+  local tests
+  tests=$(grep -v '^#' "$list" | awk 'NF {print $1}' | sort -u | grep -vxF -f <(grep -v '^#' "$skip"))
+  echo "$tests" | xargs -P "$JOBS" -I{} bash -c 'echo "coverage: '"$name"'.{}"; rm -f "$0/{}.dat"; "$0/obj/V$1" +TEST={} +SEED="$2" \
         +verilator+rand+reset+2 +verilator+seed+"$2" +verilator+coverage+file+"$0/{}.dat" > "$0/{}.log" 2>&1 || true' \
         "$dir" "$top" "$SEED"
+
+  # A test without coverage data fails the run
+  local test missing=0
+  for test in $tests; do
+    if [ ! -s "$dir/$test.dat" ]; then
+      echo "coverage: $name.$test left no coverage data (see $dir/$test.log)"
+      missing=1
+    fi
+  done
+  return $missing
 }
 
 while read -r bench files top list; do
@@ -40,6 +51,7 @@ if [ -z "$dats" ]; then
   exit 1
 fi
 verilator_coverage --write-info "$BUILD/merged.info" $dats
+verilator_coverage --write "$BUILD/merged.cov" $dats
 verilator_coverage --annotate "$BUILD/annotated" $dats > /dev/null
-python3 dv/coverage_summary.py "$BUILD/merged.info" rtl/ || status=1
+python3 dv/coverage_summary.py "$BUILD/merged.info" rtl/ "$BUILD/merged.cov" || status=1
 exit $status

@@ -127,6 +127,12 @@ package sag_ref_pkg;
     stream_t st[STREAMS_MAX];
     int unsigned order[$];
 
+    // Last commit, for functional coverage
+    int unsigned commits;
+    mode_e last_mode;
+    int unsigned last_index;
+    commit_result_t last_result;
+
     function new(int unsigned port_count = 8, int unsigned stream_count = 256);
       ports   = port_count;
       streams = stream_count;
@@ -573,6 +579,9 @@ package sag_ref_pkg;
       code = 0;
       fault_index = 0;
       r = '0;
+      commits++;
+      last_mode = mode;
+      last_index = index;
       validate(mode, index, gen, crc, classes, code, fault_index);
       if (code != 0) return reject(classes, code, fault_index);
 
@@ -634,6 +643,7 @@ package sag_ref_pkg;
       r.index = 0;
       r.classes = classes;
       r.unplaced = unplaced_vec;
+      last_result = r;
       return r;
     endfunction
 
@@ -645,6 +655,7 @@ package sag_ref_pkg;
       r.index = 8'(fault_index);
       r.classes = classes;
       r.unplaced = unplaced_vec;
+      last_result = r;
       return r;
     endfunction
 
