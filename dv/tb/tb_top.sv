@@ -179,6 +179,7 @@ module tb_top;
   endtask
 
   `include "tb_monitors.svh"
+  `include "tb_coverage.svh"
   `include "tb_bench.svh"
   `include "tb_sw.svh"
   `include "commit_tests.svh"
@@ -188,6 +189,7 @@ module tb_top;
   `include "switch_traffic_tests.svh"
   `include "perf_tests.svh"
   `include "fault_tests.svh"
+  `include "load_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -218,6 +220,7 @@ module tb_top;
     if (!found) switch_traffic_dispatch(test_name, found);
     if (!found) perf_dispatch(test_name, found);
     if (!found) fault_dispatch(test_name, found);
+    if (!found) load_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
