@@ -11,7 +11,9 @@ REDUCED := -GPORTS=2 -GSTREAMS=16
 
 include tools/tools.mk
 
-.PHONY: all lint test elab coverage formal mutants synth io-paths equiv clean
+SEEDS ?= 50
+
+.PHONY: all lint test regress elab coverage formal mutants synth io-paths equiv clean
 
 all: lint test elab
 
@@ -36,6 +38,10 @@ lint:
 # Run every unit and top-level test in the simulator
 test:
 	BUILD=$(BUILD)/test JOBS=$(JOBS) SIM_RUN=$(SIM_RUN) bash dv/run_tests.sh
+
+# Run the random and traffic tests of dv/tests/regress.txt on seeds 1 to SEEDS
+regress:
+	BUILD=$(BUILD)/regress JOBS=$(JOBS) SEEDS=$(SEEDS) SIM_RUN=$(SIM_RUN) bash dv/regress.sh
 
 # Elaborate for synthesis and refuse latches, loops and bad nets
 elab:

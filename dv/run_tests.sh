@@ -12,18 +12,29 @@ mkdir -p "$BUILD"
 jobs_file="$BUILD/jobs.txt"
 : > "$jobs_file"
 
-# Collect the test lists of the unit and top-level testbenches
+# Collect the test lists of the unit and top-level testbenches. A row is a test name,
+# then optionally seed=N and the flag known, in either order.
 add_list() {
   local dir=$1 files=$2 top=$3 list=$4
   [ -f "$list" ] || return 0
-  while read -r name flag _; do
+  local name rest word flag test_seed
+  while read -r name rest; do
     case "$name" in ""|\#*) continue ;; esac
+    flag=-
+    test_seed=-
+    for word in $rest; do
+      case "$word" in
+        known) flag=known ;;
+        seed=[0-9]*) test_seed=${word#seed=} ;;
+        *) echo "run_tests: $list: unknown field '$word' for $name"; exit 1 ;;
+      esac
+    done
     if [ -n "$ONLY" ] && [[ "$top.$name" != *$ONLY* ]]; then continue; fi
-    echo "$files $top $name ${flag:-} $dir" >> "$jobs_file"
+    echo "$files $top $name $flag $test_seed $dir" >> "$jobs_file"
   done < "$list"
 }
 while read -r bench files top list; do
-  add_list "$bench" "$files" "$top" "$list"
+  add_list "$bench" "$files" "$top" "$list" || exit 1
 done < <(bash dv/benches.sh)
 
 total=$(wc -l < "$jobs_file")
@@ -35,11 +46,18 @@ fi
 
 # Run one test and classify its log
 run_one() {
-  local files=$1 top=$2 name=$3 flag=$4 dir=$5
+  local files=$1 top=$2 name=$3 flag=$4 test_seed=$5 dir=$6
   local work="$BUILD/$dir/$name"
+  local label="$top.$name"
+  if [ "$test_seed" = - ]; then
+    test_seed=$SEED
+  else
+    work="$work.seed$test_seed"
+    label="$label seed=$test_seed"
+  fi
   mkdir -p "$work"
   local status
-  timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work" > "$work/run.log" 2>&1
+  timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$test_seed" "$work" > "$work/run.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^RESULT PASS' "$work/run.log" && ! grep -q '^RESULT FAIL' "$work/run.log"; then
     status=PASS
@@ -50,14 +68,13 @@ run_one() {
   if [ "$flag" = known ]; then
     status="KNOWN-$status"
   fi
-  echo "$status $top.$name" | tee "$work/status"
+  echo "$status $label" | tee "$work/status"
 }
 export -f run_one
 export BUILD SIM_RUN SEED TIMEOUT
 export -n ONLY
 
-awk '{print $1, $2, $3, ($4 == "known" ? "known" : "-"), ($4 == "known" ? $5 : $4)}' "$jobs_file" \
-  | xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' > "$BUILD/results.txt"
+xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5"' < "$jobs_file" > "$BUILD/results.txt"
 
 sort "$BUILD/results.txt"
 passed=$(grep -c '^PASS' "$BUILD/results.txt")
