@@ -211,15 +211,17 @@
     return 0;
   endfunction
 
-  // Sample a time step of the source
+  // Sample a time step of the source, measured against the time that cycle k would
+  // have held without it
   function automatic void sample_step(longint k);
-    logic [127:0] old_time = ns_at(k - 1) + 128'd2;
-    logic [127:0] new_time = ns_at(k);
+    logic [127:0] previous_time = u_ptp.time_at(k - 1);
+    logic [127:0] old_time = previous_time + (previous_time - u_ptp.time_at(k - 2));
+    logic [127:0] new_time = u_ptp.time_at(k);
     bit backward = new_time < old_time;
-    longint size = backward ? longint'(old_time - new_time) : longint'(new_time - old_time);
-    if (size > 32'hFFFF_FFFF) size = 32'hFFFF_FFFF;
-    cov_step.sample(backward, int'(size));
-    if (backward && edge_within(position_of(new_time), int'(size)))
+    logic [127:0] size = u_ptp.whole_ns(backward ? old_time - new_time : new_time - old_time);
+    if (size > 128'hFFFF_FFFF) size = 128'hFFFF_FFFF;
+    cov_step.sample(backward, 32'(size));
+    if (backward && edge_within(position_of(u_ptp.whole_ns(new_time)), 32'(size)))
       cov_corner.sample(CORNER_BACKWARD_STEP_EDGE);
   endfunction
 
