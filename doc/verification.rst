@@ -120,6 +120,10 @@ reach it.
    * - Filter requests in every slot from 32 cycles before to 32 cycles
        after a switch that moves every window, answered from one schedule
      - ``tb_filter.switch``
+   * - Babbling port for a whole hypercycle and across a switch, every port
+       loaded and every preemptable queue full
+     - ``tb_top.target_babble_full_own``, ``tb_top.target_babble_full_foreign``,
+       ``tb_top.target_babble_full_unmatched``
    * - Every filter drop reason, blocking, counters
      - ``tb_top.filter_reasons``, ``tb_top.block_unblock``,
        ``tb_top.counter_readback``, ``tb_filter.reasons``
@@ -132,6 +136,39 @@ reach it.
 
 The findings of the design review and their tests are in the design review
 table.
+
+The three ``target_babble_full`` tests load a sprayer list of 208 streams on
+all eight ports. Each egress port has seven clusters of abutting windows with
+periods from 500 us to 8 ms, and a stream from every port to all the others
+adds a run of 500 us. The frame sizes make every frame end 64 ns before its
+window end (144 ns for 1,522 bytes), so a frame that starts late by more than
+``START_GUARD`` does not fit. Port 3 babbles 64-byte frames at line rate from
+the first switch until 2 ms after the second, so for more than a whole
+hypercycle. A second list that drops the lowest-priority cluster on ports 0
+to 3 and adds it on ports 4 to 7 is committed during the babble, and the test
+checks that no stream common to both lists moved. The babbler sends frames
+of its own stream (which must be blocked), frames of a stream whose ingress
+is port 0 (which must only count as wrong-port drops), or unmatched frames of
+a scheduled class (which must match ``UNMATCHED_DROPS``). Every on-time frame
+of the other ports must start inside its window, and no preemptable fragment
+may be on the wire when an express window opens.
+
+Seeds
+-----
+
+A test runs on seed 1 unless its row in a ``tests.txt`` file names another
+seed (``commit_random seed=2``). The seed sets the initial register state,
+the test's own random choices and the list generator. A row may also carry
+the flag ``known``, in either order with the seed. ``make test`` runs
+``commit_random`` and ``commit_sprayer`` on seeds 1 to 4.
+
+``make regress SEEDS=N`` runs the top-level tests of ``dv/tests/regress.txt``
+on seeds 1 to N, ``JOBS`` at a time. A name with ``*`` in that list takes
+every matching test of ``dv/tests/tests.txt``, so a new ``switch_`` or
+``step_`` test joins the regression by itself. The run prints one line per
+test and seed, then ``regress: P passed, F failed of T runs`` and the failing
+test and seed pairs, and exits with 1 when any run failed. A test marked
+``known`` counts as failed there too.
 
 Unit testbenches
 ----------------
@@ -173,7 +210,129 @@ Coverage
 coverage, runs the listed tests and reports the figures of the RTL files
 against the 90 % target. No RTL line or branch is excluded. The build is
 unoptimized, because the compiler takes too long on the optimized C++, so
-the eight longest top-level tests are left out by default, as listed with the
+the eleven longest top-level tests are left out by default, as listed with the
 reason in ``dv/tests/coverage_skip.txt``. They still run in ``make test``,
 and ``make coverage FULL=1`` runs them too. The data of a full run gave 98.0 %
-of lines and 97.8 % of branches, with and without those eight tests.
+of lines and 97.8 % of branches, with and without the eight tests that were
+left out then. A test that leaves no coverage data fails the run, with its
+name and log.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench holds the covergroups of ``dv/tb/tb_coverage.svh``.
+They are sampled from the reference model after every commit it computes,
+from the switch monitor and from the time source, and they run in the
+simulator as well as in Verilator. ``make coverage`` reads their bins from
+the merged coverage database, prints the bins hit of each covergroup and
+coverpoint, and lists every empty bin. It fails when the database holds no
+covergroup bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_commit_fault``
+     - every commit of modes 0 to 2
+     - mode, result code (0 for an accepted commit, else the fault code) and
+       their cross
+   * - ``cg_corner``
+     - after every commit, at every accepted switch and at every time step
+     - a placed window that wraps the hypercycle end, an unplaced multicast
+       stream that would fit on every egress port but one against the windows
+       placed ahead of it, a switch that is late because the commit was
+       accepted inside the switch margin before its change time, a backward
+       step over a gate edge of an active list, and a port with exactly 256
+       entries
+   * - ``cg_entries``
+     - every port after an accepted commit
+     - 1, 2 to 16, 17 to 64, 65 to 128, 129 to 255 and 256 entries
+   * - ``cg_stream``
+     - every placed stream after an accepted commit
+     - window length of 3, 4 to 8, 9 to 16, 17 to 32, 33 to 48 and 49 to 57
+       slots, and 1 to 7 egress ports
+   * - ``cg_step``
+     - every time step of the source
+     - direction, size below 1 us, below 10 us, exactly 10 us and above
+       10 us, and their cross
+
+A ``make coverage`` run without ``FULL`` (``JOBS=2``, 77 minutes) gave
+98.0 % of lines (2,916 of 2,975), 97.8 % of branches (3,475 of 3,553) and
+84 of 129 covergroup bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_commit_fault``
+     - 52 of 91 (mode 3 of 3, code 21 of 22, cross 28 of 66)
+   * - ``cg_corner``
+     - 5 of 5
+   * - ``cg_entries``
+     - 6 of 6
+   * - ``cg_stream``
+     - 12 of 13 (length 6 of 6, egress ports 6 of 7)
+   * - ``cg_step``
+     - 9 of 14 (direction 2 of 2, size 3 of 4, cross 4 of 8)
+
+The 45 empty bins and their reasons follow. The cross bins of
+``cg_commit_fault`` are named mode, then code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Empty bins
+     - Reason
+   * - ``cp_code.port_range``, ``full_x_port_range``, ``add_x_port_range``,
+       ``remove_x_port_range``
+     - Unreachable at 8 ports, because a 3-bit ingress port and an 8-bit
+       egress mask never name a port at or above ``PORTS``. ``tb_validator``
+       reaches the code at 2 and 5 ports.
+   * - ``full_x_stale``, ``full_x_modified``, ``full_x_add_state``,
+       ``full_x_remove_state``
+     - Unreachable, because these checks apply to incremental commits only.
+   * - ``add_x_remove_state``, ``remove_x_add_state``
+     - Unreachable, because each state check belongs to the other mode.
+   * - ``remove_x_unplaced``
+     - Unreachable, because a remove places nothing.
+   * - ``remove_x_dup_id``, ``remove_x_mask``, ``remove_x_frame_bytes``,
+       ``remove_x_period``, ``remove_x_offset``, ``remove_x_bound_high``
+     - Unreachable. These checks read only descriptor words. A remove that
+       passes the modified check has every other entry unchanged since the
+       last accepted commit, which checked them, and the removed entry is
+       invalid, so it is not checked.
+   * - ``add_x_gen``, ``add_x_torn``, ``add_x_config_bad``, ``add_x_crc``,
+       ``add_x_load``, ``add_x_mask``, ``add_x_port_disabled``,
+       ``add_x_class_unscheduled``, ``add_x_frame_bytes``, ``add_x_period``,
+       ``add_x_offset``, ``add_x_bound_low``, ``add_x_bound_high``
+     - Reachable, but no test does it. ``tb_top.commit_faults`` plants these
+       faults in full commits only. An add whose generation, CRC or
+       registers are wrong, or whose added entry carries the fault, would
+       reach each bin.
+   * - ``remove_x_gen``, ``remove_x_torn``, ``remove_x_config_bad``,
+       ``remove_x_crc``, ``remove_x_load``, ``remove_x_port_disabled``,
+       ``remove_x_class_unscheduled``, ``remove_x_bound_low``,
+       ``remove_x_modified``
+     - Reachable, but no test does it. A remove with a wrong generation or
+       CRC, a reopened named entry, a second modified entry, or registers
+       changed since the last commit (``HOLD_ADVANCE``, ``LOAD_CEILING``,
+       ``PORT_ENABLE``, ``PORT_CFG``, ``START_GUARD``) would reach each bin.
+   * - ``cg_step.cp_size.under_1us``, ``forward_x_under_1us``,
+       ``backward_x_under_1us``
+     - Reachable, but no test steps by less than 1 us. A step just outside
+       ``INC_RANGE`` would reach them.
+   * - ``backward_x_under_10us``
+     - Reachable, but every backward step of the tests is 10 us or more.
+       ``tb_top.step_backward_edge`` with a shorter step would reach it.
+   * - ``backward_x_over_10us``
+     - Reached by ``tb_top.review_cancel_step_back``, which steps back by an
+       hour and is left out unless ``FULL=1``.
+   * - ``cg_stream.cp_width.four``
+     - Reachable, but no list of seed 1 places a stream on exactly four
+       ports. ``commit_random`` draws 2 to 7 egress ports for one stream in
+       ten, so another seed can reach it.

@@ -83,7 +83,8 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports, 16 streams) build |
 | `make elab` | synthesis elaboration, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator, from a random initial register state |
-| `make coverage` | line and branch coverage in Verilator |
+| `make regress SEEDS=N` | the random and traffic tests of `dv/tests/regress.txt` on seeds 1 to N |
+| `make coverage` | line and branch coverage in Verilator, and the bins of the testbench covergroups |
 | `make formal` | reduced-size proofs (2 ports, 16 streams) |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
 | `make synth` | full-size synthesis at the slow corner |
@@ -106,6 +107,8 @@ figures are from seed 1.
 | Edges exact again after a 10 us backward step | two slots (273 cycles) | 0 cycles | `make test`, `tb_top.step_backward_edge`, `tb_top.step_boundary` |
 | Scheduled frames in their windows with a babbling port and full preemptable queues | all | 32 of 32, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_flood` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35 | `make test`, `tb_top.target_babble_flood` |
+| Scheduled frames in their windows with 208 streams on eight ports, a port babbling for 10 ms across a switch and full preemptable queues | all | 2,475 of 2,475 in each test, latest start 3 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `tb_top.target_babble_full_foreign`, `tb_top.target_babble_full_unmatched` |
+| Express window openings with a preemptable fragment on the wire, same tests | none | 0 of 600 in each test | `make test`, the same three tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
 | Full-size synthesis, slow corner, 533 MHz | no negative slack | met with 42 ps to spare (layout estimate) | `make synth` |
 | Cells, registers, RAM macros | | 187,531 cells, 41,215 registers, 71 macros | `make synth` |
@@ -113,7 +116,8 @@ figures are from seed 1.
 | Outputs driven by a flop, paths from an input port to an output port | | every output but the eight `o_flt_req_ready` bits, which have one path each from `i_rst_n` | `make io-paths` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Reduced-size proofs | | 13 of 13 pass | `make formal` |
-| Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 97.8 % of branches | `make coverage FULL=1`, the same without the eight tests that `make coverage` leaves out |
+| Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 97.8 % of branches | `make coverage FULL=1`, and the same from `make coverage`, which leaves out the eleven tests of `dv/tests/coverage_skip.txt` |
+| Covergroup bins of the top-level testbench | | 84 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
 
 Placement and routing have not been run, so no slack after layout is
 claimed.
