@@ -1228,6 +1228,7 @@ window.
 Counter read-back (target 3) gives, per stream, ``RB_DATA[0]`` passes and
 ``RB_DATA[1..6]`` drops for reasons 2 to 7, 32 bits each and wrapping, and
 ``RB_DATA[7]`` with the violation count in [7:0] and the block flag in [8].
+The violation count stops at 255.
 A request and a counter read-back that meet on one stream are served in
 order, the read first.
 

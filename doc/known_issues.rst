@@ -105,10 +105,3 @@ Weaknesses
        ``-Wall`` (width and blocking-assignment warnings in test code).
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
-   * - Violation count past 255
-     - The specification does not say whether the 8-bit violation count of
-       ``RB_DATA[7]`` saturates or wraps. After 14,849 violations of one
-       stream (``tb_top.target_babble_full_own``) the block reads 255. The
-       filter unit testbench saturates at 255 and the top-level monitor
-       counts modulo 256, so the full-load test compares the count only up
-       to 255.

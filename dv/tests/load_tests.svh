@@ -151,8 +151,7 @@
     return count;
   endfunction
 
-  // Counters and block flag of a stream. The violation count is compared only up to 255,
-  // because the specification leaves its behaviour past 255 open.
+  // Check the counters and block flag of a stream
   task automatic load_check_counters(int unsigned i);
     logic [31:0] value;
     bench_write(A_RB_ADDR, {4'(RB_COUNTERS), 4'd0, 12'd0, 12'(i)});
@@ -163,9 +162,8 @@
                    value[7:0], violations[i], value[8]));
     check(value[8] == blocked[i], $sformatf("stream %0d block flag %0d, expected %0d", i, value[8],
                                             blocked[i]));
-    if (violations[i] <= 255)
-      check(value[7:0] == 8'(violations[i]), $sformatf("stream %0d violation count %0d, expected %0d",
-                                                       i, value[7:0], violations[i]));
+    check(value[7:0] == 8'(violations[i] > 255 ? 255 : violations[i]),
+          $sformatf("stream %0d violation count %0d, expected %0d", i, value[7:0], violations[i]));
   endtask
 
   // Babbler on one port through a whole hypercycle and a switch, every port loaded

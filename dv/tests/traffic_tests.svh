@@ -201,7 +201,7 @@
     bench_write(A_RB_ADDR, {4'(RB_COUNTERS), 4'd0, 12'd0, 12'(i)});
     for (int k = 0; k < 7; k++)
       bench_expect(A_RB_DATA + 16'(4 * k), counters[i][k], '1, $sformatf("stream %0d counter %0d", i, k));
-    bench_expect(A_RB_DATA + 16'(28), {23'd0, blocked[i], 8'(violations[i])}, 32'h1FF,
+    bench_expect(A_RB_DATA + 16'(28), {23'd0, blocked[i], 8'(violations[i] > 255 ? 255 : violations[i])}, 32'h1FF,
                  $sformatf("stream %0d state", i));
   endtask
 
