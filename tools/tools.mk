@@ -12,3 +12,9 @@ SYNTH := bash tools/synth.sh
 
 # Equivalence of the synthesized or a given netlist against the RTL
 EQUIV := bash tools/equiv.sh
+
+# Place and route of a netlist: NETLIST OUTDIR
+PNR := bash tools/pnr.sh
+
+# One test of the top-level testbench on a netlist, as SIM_RUN plus START NETLIST
+GATE_RUN := tools/gate_run.sh
