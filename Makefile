@@ -13,7 +13,8 @@ include tools/tools.mk
 
 SEEDS ?= 50
 
-.PHONY: all lint test regress elab coverage formal mutants synth io-paths equiv clean
+.PHONY: all lint test regress elab coverage formal mutants synth io-paths equiv
+.PHONY: pnr pnr-netlist pnr-layout pnr-report pnr-equiv clean
 
 all: lint test elab
 
@@ -70,6 +71,28 @@ io-paths: synth
 # Prove the synthesized netlist equal to the RTL
 equiv:
 	$(EQUIV) --out $(BUILD)/equiv
+
+# Synthesize, test the netlist, lay it out and check the layout
+PNR_BUILD = $(BUILD)/pnr
+PNR_NETLIST = $(PNR_BUILD)/synth/sag_top.v
+PNR_ROUTED = $(PNR_BUILD)/layout/results/asap7/sag_top/base/6_final.v
+
+pnr: pnr-report pnr-equiv
+
+pnr-netlist:
+	$(SYNTH) $(PNR_BUILD)/synth
+	BUILD=$(PNR_BUILD)/gate NETLIST=$(PNR_NETLIST) GATE_RUN=$(GATE_RUN) bash dv/run_gate.sh
+
+pnr-layout: pnr-netlist
+	$(PNR) $(PNR_NETLIST) $(PNR_BUILD)/layout
+
+pnr-report: pnr-layout
+	python3 pnr/report.py $(PNR_BUILD)/layout/reports/asap7/sag_top/base $(PNR_BUILD)/layout/logs/asap7/sag_top/base
+
+# Prove the routed netlist equal to the RTL
+pnr-equiv: pnr-layout
+	@if [ -z "$(EQUIV)" ]; then echo "pnr: no equivalence check is set (EQUIV)"; exit 1; fi
+	$(EQUIV) --netlist $(PNR_ROUTED) --top sag_top
 
 clean:
 	rm -rf $(BUILD)

@@ -133,6 +133,8 @@ reach it.
        ``tb_top.reset_first_access``, ``tb_filter.reset_mid``
    * - Sprayer and random lists
      - ``tb_top.commit_sprayer``, ``tb_top.commit_random``
+   * - Every output known after reset, in the netlist from an unknown state
+     - ``tb_top.reset_outputs_known``
 
 The findings of the design review and their tests are in the design review
 table.
@@ -192,6 +194,36 @@ Each unit testbench has its own model written from the specification.
      - cycle timer, switchover and port executors
    * - ``tb_tx_sel``, ``tb_filter``
      - transmission selection and ingress filter
+
+Netlist tests
+-------------
+
+``make pnr`` runs two top-level tests on the full-size synthesized netlist,
+with the platform's cell models, the RAM models of ``dv/ram_models`` and
+timing checks off. The file list is ``dv/tb/files_gate.f``, and
+``GATE_NETLIST`` leaves out the parameters of ``sag_top``, which the netlist
+does not have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start state
+     - What it shows
+   * - ``tb_top.commit_one_stream``
+     - random registers, as in ``make test``
+     - one stream from APB load through a gate edge, checked by the monitors
+   * - ``tb_top.reset_outputs_known``
+     - every register and RAM unknown (X)
+     - no output of ``sag_top`` holds X or Z in any cycle after reset
+
+``tb_top.reset_outputs_known`` checks the control outputs in every cycle from
+the release of reset on. It checks ``o_prdata`` on a completed read,
+``o_cur_slot`` while ``o_cur_slot_valid`` is high and each port's
+``o_flt_rsp`` while its ``o_flt_rsp_valid`` is high, because these data
+outputs are defined only then. The test reads registers and a descriptor
+word and waits for time synchronization, so that each of them is sampled. It
+also runs in RTL in ``make test``.
 
 Proofs and planted faults
 -------------------------

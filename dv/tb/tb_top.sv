@@ -51,10 +51,15 @@ module tb_top;
   flt_rsp_t [PORTS-1:0]              flt_rsp;
   logic [PORTS-1:0][31:0]            now_ns;
 
-  sag_top #(
+  // Leave out the parameters for a netlist, which has none
+  sag_top
+`ifndef GATE_NETLIST
+  #(
     .PORTS  (PORTS),
     .STREAMS(STREAMS)
-  ) u_dut (
+  )
+`endif
+  u_dut (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
     .i_psel          (psel),
@@ -190,6 +195,7 @@ module tb_top;
   `include "perf_tests.svh"
   `include "fault_tests.svh"
   `include "load_tests.svh"
+  `include "gate_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -221,6 +227,7 @@ module tb_top;
     if (!found) perf_dispatch(test_name, found);
     if (!found) fault_dispatch(test_name, found);
     if (!found) load_dispatch(test_name, found);
+    if (!found) gate_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();

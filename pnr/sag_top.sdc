@@ -1,0 +1,31 @@
+# Layout constraints of sag_top, times in ps
+
+set clk_period 1876
+set setup_uncertainty 50
+set hold_uncertainty 20
+set input_max 600
+set input_min 50
+set output_max 600
+set output_min 50
+
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
+
+# Time the ports against a virtual clock of the same period. After the clock
+# tree is built, port_latency.tcl gives it the latency of the tree, so that a
+# neighbour clocked by the same tree sees the budgets of synthesis.
+create_clock -name port_clock -period $clk_period
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks port_clock]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks port_clock]
+
+# Constrain every port but the clock
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -max $input_max -clock port_clock $inputs
+set_input_delay -min $input_min -clock port_clock $inputs
+set_output_delay -max $output_max -clock port_clock [all_outputs]
+set_output_delay -min $output_min -clock port_clock [all_outputs]
+
+# The reset fans out to every register unbuffered until placement repairs it,
+# so its paths are left out here and time_reset.tcl times them from then on.
+set_false_path -from [get_ports i_rst_n]
