@@ -179,3 +179,97 @@ Second review
      - After a compile overflow of a remove, the stream's windows are set
        again from its records and metadata and its placed flag is restored.
      - ``tb_top.commit_remove_overflow``
+
+Review of the filter change
+---------------------------
+
+The change that answers each filter request from the schedule active at its
+acceptance was reviewed in the same way. Each row gives the outcome in the
+RTL and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - F1
+     - At ``STREAMS`` = 16 an incremental commit written right after a switch
+       validated 16 entries and could write shadow placement records before
+       the filter had read the previous schedule's records from them, 19
+       cycles after the switch.
+     - high
+     - The commit sequencer starts no placement in the 20 cycles after the
+       output cycle of a switch, whatever the mode and size, and the
+       specification states the number.
+     - ``tb_regs.switch_cycle``, proof ``commit_seq``
+       (``a_place_settled``)
+   * - F2
+     - A frame accepted before a full-commit switch kept an old-schedule
+       eligibility slot after the boundary, which the new schedule had given
+       to another stream of the same class, and that stream's frame missed
+       its window.
+     - high
+     - None in the RTL, because the response has no field that tells the
+       queue manager the schedule. The specification states the behaviour,
+       and it is listed as a known issue.
+     - none
+   * - F3
+     - An unmatched frame of a class scheduled only by a pending commit was
+       dropped as ``UNMATCHED`` while the active schedule did not gate that
+       class, because the filter read the live ``PORT_CFG``.
+     - medium
+     - ``UNMATCHED`` uses the classes scheduled by the active schedule,
+       sampled at acceptance. ``BASE_NS`` and ``BLOCK_THRESHOLD`` are live,
+       and the specification gives the cycle in which each is sampled.
+     - ``tb_filter.unmatched_sched``
+   * - F4
+     - A ``COMMIT`` write in the cycle after a switch might overwrite the
+       early and late values that a request accepted before the switch still
+       used.
+     - medium
+     - None needed. The values reach the active set only at a switch, and the
+       filter keeps one copy per bank. The specification states it.
+     - ``tb_filter.switch`` (new early and late values at every switch)
+   * - F5
+     - A reset five cycles after a request was accepted left undefined
+       whether its response appeared.
+     - medium
+     - A reset empties the filter pipeline, so no response appears. The
+       specification states it, and an assertion checks it.
+     - ``tb_filter.reset_mid``, assertion ``a_reset_discards``
+   * - F6
+     - A counter read-back written in the first cycle after reset waited for
+       the 256-cycle sweep, past the 40-wait-state limit.
+     - medium
+     - A counter read-back during the sweep completes at once with zero
+       data. An ``UNBLOCK`` during the sweep has no effect, since the sweep
+       clears every block.
+     - ``tb_filter.sweep_access``
+   * - F7
+     - An ``UNBLOCK`` written while a blocked stream's requests were in
+       flight had no stated order against them.
+     - medium
+     - None needed. Requests and unblocks share one ordered read-modify-write
+       pipeline. The specification states the order.
+     - ``tb_filter.unblock_inflight``, ``tb_filter.random``
+   * - F8
+     - In the output cycle of a switch ``STATUS.pending`` still read high, so
+       a cancel there was accepted after the switch had happened, and a
+       ``COMMIT`` there was refused.
+     - low
+     - ``STATUS.pending`` is low from the output cycle of a switch, so that
+       ``COMMIT`` is accepted and the cancel is refused. The specification
+       states both cases and the cancel in the decision cycle.
+     - ``tb_regs.switch_cycle``
+   * - F9
+     - A record or list read-back written just before a switch could return
+       either schedule.
+     - low
+     - None needed. The specification states that the read returns the bank
+       that is shadow at its RAM read, which is the bank of the ``RB_ADDR``
+       write while ``STATUS.decided`` is low.
+     - none

@@ -61,8 +61,9 @@ takes its reset value at the first rising edge of ``i_clk`` at which
 ``i_rst_n`` is low, and keeps it until reset ends. From that edge on,
 ``o_pready``, ``o_q_pop`` and every filter channel's ``o_flt_req_ready`` are
 low, so no transfer is accepted and no frame is started. The queue manager,
-the MAC merge sublayer and the APB master are reset with the block, so they
-must ignore the outputs in a cycle in which ``i_rst_n`` is low. After reset
+the MAC merge sublayer, the frame parser and the APB master are reset with the
+block, so they must ignore the outputs in a cycle in which ``i_rst_n`` is low.
+A handshake in such a cycle transfers nothing. After reset
 every control register holds its reset value, no schedule is active, each
 port drives its default gate-state register with hold released, and an APB
 transfer is accepted in the first cycle after ``i_rst_n`` rises. RAM contents
@@ -77,9 +78,7 @@ Packed types are defined in ``sag_pkg``. ``[P]`` marks a packed array with one
 element per port. Every output of ``sag_top`` is driven by a flop, and no
 combinational path runs from an input port to an output port, so the
 neighbouring blocks see a full clock cycle minus their own delays on every
-port. ``make io-paths`` checks this on the synthesized netlist. The one
-exception is ``o_flt_req_ready``, which is still formed from the filter
-arbiter's state and ``i_rst_n`` in the cycle (see the known issues).
+port. ``make io-paths`` checks this on the synthesized netlist.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +228,13 @@ takes effect at the end of the setup phase. A cancel is checked against the
 pending and decided state of the first cycle of its access phase and takes
 effect in that cycle, and its response follows in the next. A refused access completes with
 ``o_pslverr``, changes nothing, and writes its reason to ``APB_ERR``.
+
+``STATUS.pending`` is low from the output cycle of a switch on. A ``COMMIT``
+or descriptor write whose setup phase falls in that cycle is therefore
+accepted, and a cancel whose access phase starts there is refused with
+``ERR_CANCEL``. A cancel whose access phase starts in the cycle before
+``STATUS.decided`` would rise is accepted, and the switch is then not
+decided.
 
 .. list-table:: APB refusal reasons (``APB_ERR``)
    :header-rows: 1
@@ -976,6 +982,14 @@ port executor fetches from it, and a read-back of a shadow placement record
 waits while the filter reads the previous schedule's records after a switch
 (see the ingress filter section).
 
+A read of targets 0 to 2 returns the bank that is shadow in the cycle in which
+its RAM read is made, and the word is held in ``RB_DATA`` across a later
+switch. Because ``STATUS.decided`` rises at least ``SWITCH_MARGIN`` ns before
+the switch unless time steps forward, an ``RB_ADDR`` write accepted while
+``STATUS.decided`` is low returns the shadow bank of its own cycle. One accepted while
+``STATUS.decided`` is set can return the pending or the previous schedule, so
+read lists and records back only while no switch is decided.
+
 .. list-table::
    :header-rows: 1
 
@@ -1162,7 +1176,8 @@ after the request was accepted, in request order per channel.
      - 
    * - 1
      - ``UNMATCHED``
-     - no stream match and the class is scheduled on any port (``PORT_CFG``)
+     - no stream match and the class is scheduled on any port by the active
+       schedule
    * - 2
      - ``INACTIVE``
      - the stream's active filter entry is not active
@@ -1194,27 +1209,52 @@ more, subtract 8,000,000 and use ``h + 1`` (modulo 125). The instance is
 last passed frame had the same ``(h, n)``.
 
 Every request is answered from one schedule, the one active in the cycle in
-which the request is accepted. Its filter table entry, the early and late
-values latched by that schedule's commit, and the placement records of its
-eligibility slots all come from that schedule. A request accepted before the
-output cycle that holds the boundary of a switch is therefore answered from
-the previous schedule, although its response appears up to 21 cycles after
-the switch, and a request accepted in that cycle or later from the new one.
-Before the first switch after reset no schedule is active, and every matched
-frame drops as ``INACTIVE``.
+which the request is accepted. Its filter table entry, the scheduled classes
+of ``PORT_CFG``, ``ARRIVAL_EARLY`` and ``ARRIVAL_LATE`` as latched by that
+schedule's commit, and the placement records of its eligibility slots all come
+from that schedule. A request accepted before the output cycle that holds the
+boundary of a switch is therefore answered from the previous schedule,
+although its response appears up to 21 cycles after the switch, and a request
+accepted in that cycle or later from the new one. Before the first switch
+after reset no schedule is active, so every matched frame drops as
+``INACTIVE`` and no class counts as scheduled for ``UNMATCHED``.
+
+The latched values of a commit become the active ones only at its switch. A
+``COMMIT`` write changes only the values of the next schedule, so a write in
+the cycle after a switch does not alter the values that a request accepted
+before the switch still uses. The live registers are sampled as follows:
+``BASE_NS`` in the cycle in which the request is accepted, and
+``BLOCK_THRESHOLD`` 19 cycles after it, when its violation is counted.
 
 The previous schedule's placement records stay in the shadow bank, and the
-filter reads them up to 19 cycles after the output cycle of the switch. They
-must not be written during those cycles. The design guarantees this because
-a commit is refused until the switch has happened, and the next commit writes
-no placement record before its validation pass has read all ``STREAMS``
-descriptor entries, which takes more than 19 cycles at every legal size.
+filter reads them up to 19 cycles after the output cycle of the switch. The
+commit sequencer starts no placement, and so writes no placement record, in
+the ``FLT_REC_LAG + 1`` = 20 cycles after the output cycle of a switch,
+whatever the commit mode and the size. A commit that reaches placement sooner
+waits, which adds at most 20 cycles to it.
+
+A frame accepted before a switch keeps the eligibility slots of the previous
+schedule, and nothing in its response tells the queue manager so. When the
+slot lies after the boundary, the queue manager appends the frame at a slot
+that the new schedule may have given to another stream of the same class.
+Both frames can then wait in one class queue for the same window, and the one
+that does not start in time is discarded ``START_GUARD`` ns after its slot.
+So at a switch that moves a window, the last instance of the old window can
+still be forwarded after the boundary, and it can cost the new window's
+stream its frame.
 
 Reasons 3 and 5 to 7 count as violations. A wrong-port frame counts only in
 its own counter and never toward the block, so a babbler on another port
 cannot block a healthy stream. When a stream's violation count reaches
 ``BLOCK_THRESHOLD`` it is blocked and ``IRQ_STATUS[5]`` is set, until you
 write its index to ``UNBLOCK``. A switch does not clear blocks.
+
+Requests and ``UNBLOCK`` writes meet on one stream in the order of their
+cycles. An ``UNBLOCK`` write reaches the filter in the cycle after its setup
+phase. Every request accepted up to and including that cycle is counted first,
+even if its violation count or block is written after the ``UNBLOCK`` cycle,
+and the ``UNBLOCK`` then clears both. Every request accepted later sees the
+stream unblocked.
 
 A passed matched frame carries its egress mask, its class, and for every
 egress port p the eligibility slot, which is the start slot of the active
@@ -1231,6 +1271,14 @@ Counter read-back (target 3) gives, per stream, ``RB_DATA[0]`` passes and
 The violation count stops at 255.
 A request and a counter read-back that meet on one stream are served in
 order, the read first.
+
+During the sweep after reset every counter reads zero. A counter read-back
+then completes without waiting for the sweep and returns zero, and an
+``UNBLOCK`` write has no effect, because the sweep clears every block.
+
+A reset discards every request in the filter. When ``i_rst_n`` is low in any
+cycle after the acceptance of a request and up to its response, no response
+appears for it.
 
 Interrupt
 ---------

@@ -66,11 +66,6 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - ``o_flt_req_ready`` is not driven by a flop
-     - The filter forms it in the cycle from its arbiter grant, its slot
-       phase, pending unblock and read-back requests, and ``i_rst_n``, so
-       ``make io-paths`` reports eight paths from ``i_rst_n`` to it and fails.
-       Every other output comes from a flop.
    * - A step that carries the time past the boundary of a decided switch
      - The switch takes place when the lookup starts, as the specification
        allows, 6 cycles after the output cycle that holds the boundary in
@@ -80,6 +75,14 @@ Weaknesses
      - Before a switch the new list's lead is raised from its first hold
        request after the decision threshold, so with a margin of several
        milliseconds preemptable traffic can be held back for that long.
+   * - Frames passed before a switch with a window after the boundary
+     - A frame accepted before the boundary of a full-commit switch is
+       answered from the old schedule, so its eligibility slot after the
+       boundary belongs to the old placement. Where the new schedule gives
+       that slot to another stream of the same class, the two frames meet in
+       one window and one of them can miss it. The specification states the
+       behaviour (ingress filter section); no port carries the schedule of a
+       response to the queue manager.
    * - Time until close looks ahead three entries
      - It is exact for every list that the compiler produces, but not for a
        list in which one gate group stays open over three or more entries.

@@ -130,7 +130,11 @@ reach it.
    * - Reset in mid-traffic and mid-commit, access in the first cycle after
        reset
      - ``tb_top.reset_mid_traffic``, ``tb_top.reset_mid_commit``,
-       ``tb_top.reset_first_access``, ``tb_filter.reset_mid``
+       ``tb_top.reset_first_access``, ``tb_filter.reset_mid``,
+       ``tb_filter.sweep_access``
+   * - Cancel and commit in the output cycle of a switch, no placement in the
+       20 cycles after it
+     - ``tb_regs.switch_cycle``
    * - Sprayer and random lists
      - ``tb_top.commit_sprayer``, ``tb_top.commit_random``
    * - Every output known after reset, in the netlist from an unknown state

@@ -6,7 +6,7 @@ module sag_commit_seq_fv
     parameter int unsigned PORTS   = 2,
     parameter int unsigned STREAMS = 16,
     parameter int unsigned LAT     = 3,
-    parameter int unsigned BOUND   = 31
+    parameter int unsigned BOUND   = 36
 ) (
     input logic          i_clk,
     input logic          i_commit_start,
@@ -54,6 +54,24 @@ module sag_commit_seq_fv
   cfg_t ccfg;
   logic busy;
   logic pending;
+  logic pending_q;
+
+  always_ff @(posedge i_clk) begin
+    pending_q <= rst_n && pending && !i_cancel;
+  end
+
+  // Count cycles since the last swap, saturating
+  logic [7:0] since_swap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      since_swap_r <= 8'hff;
+    end else if (i_sw_swap) begin
+      since_swap_r <= '0;
+    end else if (since_swap_r != 8'hff) begin
+      since_swap_r <= since_swap_r + 1'b1;
+    end
+  end
   logic result_valid;
   logic result_accept;
   // Outputs that no property reads
@@ -218,8 +236,13 @@ module sag_commit_seq_fv
       if (i_cancel) begin
         assume (pending && !i_sw_decided);
       end
-      if (i_sw_decided || i_sw_swap) begin
+      if (i_sw_decided) begin
         assume (pending);
+      end
+
+      // Pending reads low in the swap cycle itself, so swap only after a pending cycle
+      if (i_sw_swap) begin
+        assume (pending_q);
       end
 
       // Answer only an outstanding start, once, by LAT cycles after it
@@ -259,6 +282,9 @@ module sag_commit_seq_fv
       end
       a_open_busy : assert (open_r == busy);
       a_bound : assert (open_age_r <= CNT_W'(BOUND));
+
+      // No placement starts within FLT_REC_LAG + 1 cycles after a swap
+      a_place_settled : assert (!place_start || since_swap_r > CNT_W'(FLT_REC_LAG + 1));
     end
   end
 

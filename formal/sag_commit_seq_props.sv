@@ -3,7 +3,7 @@
 module sag_commit_seq_props
   import sag_pkg::*;
 #(
-    parameter int unsigned BOUND = 31
+    parameter int unsigned BOUND = 36
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -69,7 +69,10 @@ module sag_commit_seq_props
     i_commit_start |-> !o_busy && !o_pending && i_commit_mode != MODE_CANCEL);
   m_switch_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cancel || i_sw_decided || i_sw_swap |-> o_pending);
+    i_cancel || i_sw_decided |-> o_pending);
+  m_swap_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sw_swap |-> $past(o_pending && !i_cancel));
 
   // Never accept a failed commit
   p_accept_clean :

@@ -16,6 +16,7 @@ module sag_flt_arb_drv;
   logic                    phase_r;
   logic                    take;
   logic        [    N-1:0] grant;
+  logic        [    N-1:0] ready;
   logic        [IDX_W-1:0] index;
   int unsigned             seed;
   int unsigned             takes;
@@ -34,8 +35,10 @@ module sag_flt_arb_drv;
       .i_rst_n (rst_n),
       .i_valid (valid),
       .i_sample(phase_r),
+      .i_open  (slot),
       .i_take  (take),
       .o_grant (grant),
+      .o_ready (ready),
       .o_index (index)
   );
 
@@ -49,6 +52,7 @@ module sag_flt_arb_drv;
       .i_sample(phase_r),
       .i_take  (take),
       .o_grant (grant),
+      .o_ready (ready),
       .o_index (index)
   );
 
@@ -61,7 +65,7 @@ module sag_flt_arb_drv;
     end
   end
 
-  assign take = rst_n && !phase_r && slot && ((valid & grant) != '0);
+  assign take = rst_n && ((valid & ready) != '0);
 
   // Raise requests at random and hold each until taken
   always_ff @(posedge clk) begin

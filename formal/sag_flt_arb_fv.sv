@@ -19,6 +19,7 @@ module sag_flt_arb_fv #(
   logic             phase_r;
   logic             take;
   logic [    N-1:0] grant;
+  logic [    N-1:0] ready;
   logic [IDX_W-1:0] index;
 
   // Hold reset in the first cycle only
@@ -37,8 +38,8 @@ module sag_flt_arb_fv #(
     end
   end
 
-  // Take only a granted valid request in a free slot
-  assign take = rst_n && !phase_r && i_slot && ((i_valid & grant) != '0);
+  // Open the next slot when it is free, and take a valid request that is ready
+  assign take = rst_n && ((i_valid & ready) != '0);
 
   sag_flt_arb #(
       .N(N)
@@ -47,8 +48,10 @@ module sag_flt_arb_fv #(
       .i_rst_n (rst_n),
       .i_valid (i_valid),
       .i_sample(phase_r),
+      .i_open  (i_slot),
       .i_take  (take),
       .o_grant (grant),
+      .o_ready (ready),
       .o_index (index)
   );
 
@@ -93,6 +96,10 @@ module sag_flt_arb_fv #(
       // At most one grant
       a_grant_onehot : assert ((grant & (grant - 1'b1)) == '0);
       a_index_grant : assert (grant == '0 || grant[index]);
+
+      // Ready only in a slot cycle and only to the granted request
+      a_ready_granted : assert ((ready & ~grant) == '0);
+      a_ready_slot : assert (ready == '0 || !phase_r);
 
       // Grant only to a valid request outside the sample cycle
       for (int i = 0; i < N; i++) begin

@@ -11,6 +11,7 @@ module sag_flt_arb_props #(
     input logic             i_sample,
     input logic             i_take,
     input logic [    N-1:0] o_grant,
+    input logic [    N-1:0] o_ready,
     input logic [IDX_W-1:0] o_index
 );
 
@@ -54,7 +55,7 @@ module sag_flt_arb_props #(
   ));
   m_take_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> !i_sample && (i_valid & o_grant) != '0);
+    i_take |-> !i_sample && (i_valid & o_ready) != '0);
 
   for (genvar i = 0; i < N; i++) begin : g_req
     m_valid_held :
@@ -82,5 +83,11 @@ module sag_flt_arb_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   p_index_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant != '0 |-> o_grant[o_index]);
+
+  // Ready only in a slot cycle and only to the granted request
+  p_ready_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~o_grant) == '0);
+  p_ready_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready != '0 |-> !i_sample);
 
 endmodule

@@ -17,6 +17,7 @@ module sag_ingress_filter_drv;
   cfg_t                                cfg;
   logic        [     15:0]             act_early;
   logic        [     15:0]             act_late;
+  logic        [PORTS-1:0][       7:0] act_sched;
   logic                                active;
   logic                                bank;
   logic        [PORTS-1:0]             req_valid;
@@ -65,6 +66,7 @@ module sag_ingress_filter_drv;
       .i_cfg           (cfg),
       .i_act_early     (act_early),
       .i_act_late      (act_late),
+      .i_act_sched     (act_sched),
       .i_active        (active),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
@@ -169,6 +171,8 @@ module sag_ingress_filter_drv;
     end
     act_early = 16'($urandom);
     act_late  = 16'($urandom);
+    act_sched = '0;
+    for (int p = 0; p < PORTS; p++) act_sched[p] = 8'($urandom);
     $display("filter driver: test %s seed %0d", test, seed);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

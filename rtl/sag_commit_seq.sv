@@ -85,8 +85,15 @@ module sag_commit_seq
     S_PLACE,
     S_CMP,
     S_REVERT,
-    S_RESULT
+    S_RESULT,
+    S_SETTLE
   } seq_state_e;
+
+  localparam int unsigned SETTLE = FLT_REC_LAG + 1;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  logic [SETTLE_W-1:0] settle_r;
+  logic                settled;
 
   // Class vector bit of one fault code
   function automatic logic [31:0] class_bit(input fault_e code);
@@ -189,8 +196,8 @@ module sag_commit_seq
             dup_check_nxt  = 1'b1;
             state_nxt      = S_DUP;
           end else begin
-            place_start_nxt = 1'b1;
-            state_nxt       = S_PLACE;
+            place_start_nxt = settled;
+            state_nxt       = settled ? S_PLACE : S_SETTLE;
           end
         end
       end
@@ -226,6 +233,12 @@ module sag_commit_seq
         sort_seen_nxt  = sort_seen_r || i_sort_done;
         clear_seen_nxt = clear_seen_r || i_clear_done;
         if (sort_seen_nxt && clear_seen_nxt) begin
+          place_start_nxt = settled;
+          state_nxt       = settled ? S_PLACE : S_SETTLE;
+        end
+      end
+      S_SETTLE: begin
+        if (settled) begin
           place_start_nxt = 1'b1;
           state_nxt       = S_PLACE;
         end
@@ -331,6 +344,20 @@ module sag_commit_seq
     end
   end
 
+  // Hold back placement after a swap. The filter reads the previous schedule's records in
+  // the shadow bank for FLT_REC_LAG cycles after it, and placement writes that bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (i_sw_swap) begin
+      settle_r <= SETTLE_W'(SETTLE);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  assign settled = settle_r == '0;
+
   // Hold the pending switch from acceptance to the swap or a cancel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,9 +369,10 @@ module sag_commit_seq
     end
   end
 
-  // Keep busy through the result cycle, so pending rises only after busy falls
+  // Keep busy through the result cycle, so pending rises only after busy falls. Pending
+  // reads low in the swap cycle, so a cancel there is refused.
   assign o_busy           = state_r != S_IDLE;
-  assign o_pending        = pending_r;
+  assign o_pending        = pending_r && !i_sw_swap;
   assign o_result_valid   = result_valid_r;
   assign o_result_accept  = result_accept_r;
   assign o_result_code    = result_code_r;
@@ -381,9 +409,16 @@ module sag_commit_seq
   a_cancel_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> o_pending && !i_sw_decided);
   a_swap_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_swap |-> o_pending);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_swap |-> pending_r);
   a_decided_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_decided |-> o_pending);
+  a_swap_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_swap |-> !o_pending);
+
+  // No placement, and so no shadow record write, within SETTLE cycles after a swap
+  a_place_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sw_swap |-> !o_place_start [* SETTLE + 1]);
 
   // Unit starts
   a_one_start :

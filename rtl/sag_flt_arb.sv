@@ -8,13 +8,16 @@ module sag_flt_arb #(
     input  logic             i_rst_n,
     input  logic [    N-1:0] i_valid,
     input  logic             i_sample,
+    input  logic             i_open,
     input  logic             i_take,
     output logic [    N-1:0] o_grant,
+    output logic [    N-1:0] o_ready,
     output logic [IDX_W-1:0] o_index
 );
 
   logic [    N-1:0] mask_r;
   logic [    N-1:0] grant_r;
+  logic [    N-1:0] ready_r;
   logic [IDX_W-1:0] index_r;
   logic [    N-1:0] masked;
   logic [    N-1:0] pick;
@@ -47,8 +50,10 @@ module sag_flt_arb #(
     if (!i_rst_n) begin
       mask_r  <= '0;
       grant_r <= '0;
+      ready_r <= '0;
       index_r <= '0;
     end else begin
+      ready_r <= (i_sample && i_open) ? pick : '0;
       if (i_sample) begin
         grant_r <= pick;
         index_r <= pick_index;
@@ -62,6 +67,7 @@ module sag_flt_arb #(
   end
 
   assign o_grant = grant_r;
+  assign o_ready = ready_r;
   assign o_index = index_r;
 
 `ifndef SYNTHESIS
@@ -71,6 +77,15 @@ module sag_flt_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sample && i_take));
   a_take_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_grant != '0);
+  a_ready_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~o_grant) == '0);
+  a_ready_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready != '0 |=> o_ready == '0);
+  a_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_ready == '0);
+  a_ready_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sample && i_open && i_valid != '0 |=> o_ready != '0);
   a_no_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sample && i_valid != '0 |=> o_grant != '0);
 `endif

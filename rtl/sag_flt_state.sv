@@ -29,7 +29,8 @@ module sag_flt_state
     output logic         o_rb_ack,
     output logic [255:0] o_rb_data,
 
-    output logic o_sweeping
+    output logic o_sweeping,
+    output logic o_sweeping_nxt
 );
 
   localparam int unsigned WORD_W = $bits(flt_word_t);
@@ -50,7 +51,8 @@ module sag_flt_state
     end
   end
 
-  assign o_sweeping = sweeping_r;
+  assign o_sweeping     = sweeping_r;
+  assign o_sweeping_nxt = !i_rst_n || (sweeping_r && sweep_idx_r != IDX_W'(STREAMS - 1));
 
   // Read data stage
   flt_op_e                 m1_op_r;

@@ -9,15 +9,16 @@ module sag_ingress_filter
     parameter int unsigned IDX_W   = $clog2(STREAMS),
     parameter int unsigned REC_W   = IDX_W + INST_W
 ) (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    // Only the base, the threshold and the scheduled classes are used
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    // Only the base and the threshold are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t        i_cfg,
+    input cfg_t                  i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [15:0] i_act_early,
-    input logic [15:0] i_act_late,
-    input logic        i_active,
+    input logic [     15:0]      i_act_early,
+    input logic [     15:0]      i_act_late,
+    input logic [PORTS-1:0][7:0] i_act_sched,
+    input logic                  i_active,
 
     // Request and response channels
     input  logic     [PORTS-1:0] i_req_valid,
@@ -60,6 +61,7 @@ module sag_ingress_filter
   localparam int unsigned CHAN_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   logic sweeping;
+  logic sweeping_nxt;
 
   // Issue slots every other cycle, so reads and writes of the counter RAM never meet
   logic phase_r;
@@ -78,21 +80,36 @@ module sag_ingress_filter
   // Hold an unblock until it gets a slot. An unblock during the sweep is dropped,
   // because the sweep clears every block anyway.
   logic             unblock_pend_r;
+  logic             unblock_pend_nxt;
   logic [IDX_W-1:0] unblock_idx_r;
   logic             take_unblock;
   logic             take_read;
+  logic             take_sweep_read;
+  logic             read_want;
+  logic             read_slot_r;
   logic             read_busy_r;
+  logic             sweep_ack_r;
+  logic             state_rb_ack;
+  logic [    255:0] state_rb_data;
 
-  assign take_unblock = slot_free && unblock_pend_r;
-  assign take_read    = slot_free && !unblock_pend_r && i_rb_req && !read_busy_r;
+  assign take_unblock     = slot_free && unblock_pend_r;
+  assign take_read        = slot_free && read_slot_r;
+  assign unblock_pend_nxt = (unblock_pend_r && !take_unblock) || (i_unblock_valid && !sweeping);
+
+  // Answer a counter read during the sweep with zero at once. No frame has been counted
+  // since reset, and waiting for the sweep would exceed the read-back wait limit.
+  assign read_want        = i_rb_req && !read_busy_r && !sweeping;
+  assign take_sweep_read  = i_rst_n && sweeping && i_rb_req && !read_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unblock_pend_r <= 1'b0;
       read_busy_r    <= 1'b0;
+      sweep_ack_r    <= 1'b0;
     end else begin
-      unblock_pend_r <= (unblock_pend_r && !take_unblock) || (i_unblock_valid && !sweeping);
-      if (take_read) begin
+      unblock_pend_r <= unblock_pend_nxt;
+      sweep_ack_r    <= take_sweep_read;
+      if (take_read || take_sweep_read) begin
         read_busy_r <= 1'b1;
       end else if (o_rb_ack) begin
         read_busy_r <= 1'b0;
@@ -103,13 +120,29 @@ module sag_ingress_filter
     end
   end
 
+  assign o_rb_ack  = state_rb_ack || sweep_ack_r;
+  assign o_rb_data = sweep_ack_r ? '0 : state_rb_data;
+
+  // Give the next slot to an unblock, then a read-back, then a frame, one cycle ahead,
+  // so that ready leaves a flop
+  logic slot_next;
+  logic frame_open;
+
+  assign slot_next  = phase_r && !sweeping_nxt;
+  assign frame_open = slot_next && !unblock_pend_nxt && !read_want;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_slot_r <= 1'b0;
+    end else begin
+      read_slot_r <= slot_next && !unblock_pend_nxt && read_want;
+    end
+  end
+
   // Arbitrate the channels for the remaining slots
-  logic              frame_slot;
   logic [ PORTS-1:0] grant;
   logic [CHAN_W-1:0] grant_idx;
   logic              grant_any;
-
-  assign frame_slot = slot_free && !unblock_pend_r && !(i_rb_req && !read_busy_r);
 
   sag_flt_arb #(
       .N(PORTS)
@@ -118,13 +151,24 @@ module sag_ingress_filter
       .i_rst_n (i_rst_n),
       .i_valid (i_req_valid),
       .i_sample(phase_r),
+      .i_open  (frame_open),
       .i_take  (grant_any),
       .o_grant (grant),
+      .o_ready (o_req_ready),
       .o_index (grant_idx)
   );
 
-  assign o_req_ready = grant & {PORTS{frame_slot}};
-  assign grant_any   = (i_req_valid & o_req_ready) != '0;
+  assign grant_any = i_rst_n && ((i_req_valid & o_req_ready) != '0);
+
+  // Find the classes that the active schedule gates on any port
+  logic [7:0] sched_any;
+
+  always_comb begin
+    sched_any = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      sched_any |= i_act_sched[p];
+    end
+  end
 
   // Accept one operation into the pipeline, a read-back ahead of frames. A handle
   // at or above STREAMS is treated as an inactive entry and counts nowhere.
@@ -144,13 +188,14 @@ module sag_ingress_filter
       ctl_nxt.op     = OP_READ;
       ctl_nxt.handle = 8'(i_rb_index);
     end else if (grant_any) begin
-      ctl_nxt.op       = OP_FRAME;
-      ctl_nxt.chan     = PORT_W'(grant_idx);
-      ctl_nxt.match    = req_sel.match;
-      ctl_nxt.in_range = ({1'b0, req_sel.handle} < 9'(STREAMS));
-      ctl_nxt.live     = i_active;
-      ctl_nxt.handle   = req_sel.handle;
-      ctl_nxt.cls      = req_sel.cls;
+      ctl_nxt.op             = OP_FRAME;
+      ctl_nxt.chan           = PORT_W'(grant_idx);
+      ctl_nxt.match          = req_sel.match;
+      ctl_nxt.in_range       = ({1'b0, req_sel.handle} < 9'(STREAMS));
+      ctl_nxt.live           = i_active;
+      ctl_nxt.handle         = req_sel.handle;
+      ctl_nxt.cls            = req_sel.cls;
+      ctl_nxt.unmatched_drop = !req_sel.match && sched_any[req_sel.cls];
     end
   end
 
@@ -168,7 +213,6 @@ module sag_ingress_filter
 
   // Carry the control through the stages
   logic frame_ft;
-  logic [PORTS_MAX-1:0] sched_any;
   // Reserved entry bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   ft_entry_t ft_entry;
@@ -190,13 +234,12 @@ module sag_ingress_filter
     end else if (s == ST_FT + 1) begin : g_flags
       // Check the entry fields as the table answers
       always_ff @(posedge i_clk) begin
-        ctl_r[s]                <= ctl_r[s-1];
-        ctl_r[s].unmatched_drop <= !ctl_r[s-1].match && sched_any[ctl_r[s-1].cls];
-        ctl_r[s].inactive       <= !ft_entry.active || !ctl_r[s-1].in_range;
-        ctl_r[s].wrong_port     <= ft_entry.ingress != ctl_r[s-1].chan;
-        ctl_r[s].too_long       <= len_r[1] > ft_entry.bytes;
-        ctl_r[s].egress         <= ft_entry.egress;
-        ctl_r[s].ent_cls        <= ft_entry.cls;
+        ctl_r[s]            <= ctl_r[s-1];
+        ctl_r[s].inactive   <= !ft_entry.active || !ctl_r[s-1].in_range;
+        ctl_r[s].wrong_port <= ft_entry.ingress != ctl_r[s-1].chan;
+        ctl_r[s].too_long   <= len_r[1] > ft_entry.bytes;
+        ctl_r[s].egress     <= ft_entry.egress;
+        ctl_r[s].ent_cls    <= ft_entry.cls;
         if (!i_rst_n) begin
           ctl_r[s].op <= OP_NONE;
         end
@@ -208,13 +251,6 @@ module sag_ingress_filter
           ctl_r[s].op <= OP_NONE;
         end
       end
-    end
-  end
-
-  always_comb begin
-    sched_any = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      sched_any |= i_cfg.port_cfg[p].sched;
     end
   end
 
@@ -331,9 +367,10 @@ module sag_ingress_filter
       .i_inst         (inst),
       .o_reason       (state_reason),
       .o_blocked_event(o_blocked_event),
-      .o_rb_ack       (o_rb_ack),
-      .o_rb_data      (o_rb_data),
-      .o_sweeping     (sweeping)
+      .o_rb_ack       (state_rb_ack),
+      .o_rb_data      (state_rb_data),
+      .o_sweeping     (sweeping),
+      .o_sweeping_nxt (sweeping_nxt)
   );
 
   assign o_sweeping = sweeping;
@@ -463,7 +500,32 @@ module sag_ingress_filter
   a_ready_onehot :
   assert property (@(posedge i_clk) $onehot0(o_req_ready));
   a_ready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> o_req_ready == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> o_req_ready == '0);
+  a_ready_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_ready & ~grant) == '0);
+  a_ready_own_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_ready != '0 |-> slot_free && !unblock_pend_r && !read_slot_r);
+  a_ready_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready != '0 |-> grant_any);
+  a_read_slot_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_read |-> i_rb_req && !read_busy_r && !unblock_pend_r);
+  a_sweep_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_sweep_read && take_read));
+
+  // A reset discards every request in flight, so no response follows it
+  logic flight_any;
+
+  always_comb begin
+    flight_any = 1'b0;
+    for (int s = 0; s < LATENCY; s++) begin
+      flight_any |= ctl_r[s].op != OP_NONE;
+    end
+  end
+
+  a_reset_discards :
+  assert property (@(posedge i_clk) !i_rst_n |=> !flight_any && o_rsp_valid == '0);
   a_ready_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweeping |-> o_req_ready == '0);
   a_rsp_onehot :

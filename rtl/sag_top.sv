@@ -572,6 +572,7 @@ module sag_top
       .i_cfg           (cfg),
       .i_act_early     (act_early),
       .i_act_late      (act_late),
+      .i_act_sched     (act_sched),
       .i_active        (active),
       .i_req_valid     (i_flt_req_valid),
       .o_req_ready     (o_flt_req_ready),

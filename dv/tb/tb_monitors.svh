@@ -393,7 +393,10 @@
     pass = 0;
     n_out = -1;
     h_out = -1;
-    for (int e = 0; e < PORTS; e++) scheduled |= model.cfg.port_cfg[e].sched;
+    // Classes gated by the active schedule, none before the first switch
+    if (model.active_valid) begin
+      for (int e = 0; e < PORTS; e++) scheduled |= model.active_cfg.port_cfg[e].sched;
+    end
     if (!req.match) begin
       reason = scheduled[req.cls] ? R_UNMATCHED : R_PASS;
       pass = reason == R_PASS;

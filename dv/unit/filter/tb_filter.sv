@@ -25,6 +25,7 @@ module tb_filter;
   logic      [     15:0]             early;
   logic      [     15:0]             late;
   logic                              active;
+  logic      [PORTS-1:0][       7:0] act_sched;
   logic                              bank;
   logic                              rec_bank;
   logic      [PORTS-1:0]             req_valid;
@@ -57,6 +58,7 @@ module tb_filter;
       .i_cfg           (cfg),
       .i_act_early     (early),
       .i_act_late      (late),
+      .i_act_sched     (act_sched),
       .i_active        (active),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
@@ -81,6 +83,10 @@ module tb_filter;
       .o_unmatched_drop(unmatched_drop),
       .o_sweeping      (sweeping)
   );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_sched
+    assign act_sched[p] = cfg.port_cfg[p].sched;
+  end
 
   initial clk = 1'b0;
   always #(PERIOD_PS / 2) clk = !clk;
@@ -751,19 +757,83 @@ module tb_filter;
     end
     for (int i = 0; i < 8; i++) read_back(i);
 
-    // Read-back asked during the sweep waits for its end
-    $display("reset_mid: read-back during the sweep");
-    for (int i = 0; i < 40; i++) random_frame(-1, 0, 3);
+    // One request, then a one-cycle reset five cycles after its acceptance
+    $display("reset_mid: reset five cycles after an accepted request");
+    setup_stream(3, 1, 8'h04, 6, 200, 20_000, 0);
+    good_frame(3, 2, 1, 0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (40) @(negedge clk);
+    while (sweeping !== 1'b0) @(negedge clk);
+    good_frame(3, 2, 1, 0, R_PASS, 1, 1);
     wait_idle();
+    read_back(3);
+  endtask
+
+  // Counter read-back and unblock in the first cycle after reset, during the sweep
+  task automatic test_sweep_access();
+    int unsigned start;
+    $display("sweep_access: read-back and unblock in the first cycle after reset");
+    cfg.block_threshold = 8'd1;
+    setup_stream(9, 4, 8'h01, 7, 300, 40_000, 0);
+    send_wait(4, 1, 9, 7, 301, frame_ts(9, 1, 0, 0), R_TOO_LONG, -1, 1);
+    wait_idle();
+    expect_state(9, 1, 1, "blocked before reset");
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (10) @(negedge clk);
-    read_back(2);
-    if (sweeping !== 1'b0) begin
+    rst_n   = 1'b1;
+    rb_req  = 1'b1;
+    rb_index = IDX_W'(9);
+    unblock_valid = 1'b1;
+    unblock_idx   = IDX_W'(9);
+    start = cycles;
+    @(negedge clk);
+    unblock_valid = 1'b0;
+    while (!rb_seen) @(negedge clk);
+    rb_req = 1'b0;
+    $display("sweep_access: read-back answered after %0d cycles, sweeping %b", cycles - start,
+             sweeping);
+    if (cycles - start > 40 || sweeping !== 1'b1) begin
       errors++;
-      $error("reset_mid: read-back answered during the sweep");
+      $error("sweep_access: read-back took %0d cycles or waited for the sweep", cycles - start);
     end
+    while (sweeping !== 1'b0) @(negedge clk);
+    good_frame(9, 1, 0, 0, R_PASS, 0, 2);
+    wait_idle();
+    expect_state(9, 0, 0, "after the sweep");
+  endtask
+
+  // Unblock written while requests of the same stream are in the pipeline
+  task automatic test_unblock_inflight();
+    $display("unblock_inflight: unblock against requests in flight on the same stream");
+    setup_stream(12, 2, 8'h30, 6, 400, 70_000, 0);
+    for (int k = 0; k < 24; k++) begin
+      cfg.block_threshold = 8'd2;
+      for (int i = 0; i < 12; i++) begin
+        if (i % 3 == 0) send(2, 1, 12, 6, 400, frame_ts(12, k, i % 16, 0));
+        else send(2, 1, 12, 6, 401, frame_ts(12, k, i % 16, 0));
+      end
+      repeat (8 + k) @(negedge clk);
+      unblock(12);
+      wait_idle();
+      read_back(12);
+    end
+  endtask
+
+  // Scheduled classes change every few cycles while unmatched frames are in flight
+  task automatic test_unmatched_sched();
+    $display("unmatched_sched: scheduled classes sampled at acceptance");
+    for (int p = 0; p < PORTS; p++) cfg.port_cfg[p].sched = '0;
+    for (int i = 0; i < 400; i++) begin
+      send(i % PORTS, 0, 0, i % 8, 100, 32'(i * 1000));
+      if (i % 3 == 0) begin
+        @(negedge clk);
+        cfg.port_cfg[0].sched = 8'($urandom);
+      end
+    end
+    wait_idle();
   endtask
 
   task automatic test_random();
@@ -971,6 +1041,9 @@ module tb_filter;
       "burst":          test_burst();
       "readback":       test_readback();
       "reset_mid":      test_reset_mid();
+      "sweep_access":   test_sweep_access();
+      "unblock_inflight": test_unblock_inflight();
+      "unmatched_sched": test_unmatched_sched();
       "random":         test_random();
       "switch":         test_switch();
       default: begin

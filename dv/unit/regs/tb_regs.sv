@@ -940,16 +940,16 @@ module tb_regs;
     check_vectors();
   endtask
 
-  // Let the pending switch happen
+  // Let the pending switch happen. Decided and pending read low in the switch cycle.
   task automatic do_switch();
     decided = 1'b1;
     step($urandom_range(6, 1));
-    switched = 1'b1;
-    step(1);
-    switched   = 1'b0;
+    switched   = 1'b1;
     decided    = 1'b0;
-    active     = 1'b1;
     tb_pending = 0;
+    step(1);
+    switched = 1'b0;
+    active   = 1'b1;
     step(1);
   endtask
 
@@ -1210,11 +1210,11 @@ module tb_regs;
         step(1);
         wr(A_COMMIT, 32'h3);
         if (!pending) fail("cancel after the decision dropped the pending switch");
-        switched = 1'b1;
-        step(1);
-        switched   = 1'b0;
+        switched   = 1'b1;
         decided    = 1'b0;
         tb_pending = 0;
+        step(1);
+        switched = 1'b0;
       end else begin
         wr(A_COMMIT, 32'h3);
         @(negedge clk);
@@ -1227,6 +1227,72 @@ module tb_regs;
       rd(A_LAST_GEN);
       rd(A_STATUS);
     end
+  endtask
+
+  // Check that no placement starts in the FLT_REC_LAG + 1 cycles after a switch
+  int unsigned since_switch = 1000;
+  int unsigned place_gap_min = 1000;
+
+  always @(posedge clk) begin
+    if (place_start && since_switch < 1000) begin
+      if (since_switch + 1 < place_gap_min) place_gap_min = since_switch + 1;
+      if (since_switch + 1 <= FLT_REC_LAG + 1) begin
+        fail($sformatf("placement started %0d cycles after a switch", since_switch + 1));
+      end
+    end
+    if (switched) since_switch = 0;
+    else if (since_switch < 1000) since_switch++;
+  end
+
+  // Cancel and commit that meet the output cycle of a switch
+  task automatic test_switch_cycle();
+    scen_t fast;
+    $display("switch_cycle: cancel and commit in the output cycle of a switch");
+    for (int n = 0; n < 4; n++) begin
+      run_commit(clean_scen(MODE_FULL, 0));
+      decided = 1'b1;
+      step(2 + n);
+
+      // Start a cancel's access phase in the switch cycle
+      fork
+        wr(A_COMMIT, 32'h3);
+        begin
+          step(1);
+          switched   = 1'b1;
+          decided    = 1'b0;
+          tb_pending = 0;
+          step(1);
+          switched = 1'b0;
+          active   = 1'b1;
+        end
+      join
+      if (pending) fail("switch left the commit pending");
+      rd(A_APB_ERR);
+      rd(A_STATUS);
+
+      // Put the setup phase of a fast incremental commit in the switch cycle
+      run_commit(clean_scen(MODE_FULL, 0));
+      decided = 1'b1;
+      step(2 + n);
+      switched   = 1'b1;
+      decided    = 1'b0;
+      tb_pending = 0;
+      fast = clean_scen(MODE_ADD, 3 + n);
+      fast.max_delay = 0;
+      fork
+        run_commit(fast);
+        begin
+          step(1);
+          switched = 1'b0;
+        end
+      join
+      if (!pending) fail("commit written in the switch cycle is not pending");
+      rd(A_LAST_GEN);
+      rd(A_STATUS);
+      do_switch();
+    end
+    $display("switch_cycle: first placement %0d cycles after a switch", place_gap_min);
+    if (place_gap_min == 1000) fail("no placement followed a switch");
   endtask
 
   task automatic test_readback();
@@ -1395,6 +1461,7 @@ module tb_regs;
       "commit_reject": test_commit_reject();
       "commit_incr":   test_commit_incr();
       "cancel":        test_cancel();
+      "switch_cycle":  test_switch_cycle();
       "readback":      test_readback();
       "irq":           test_irq();
       "counters":      test_counters();
