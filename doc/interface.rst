@@ -1062,15 +1062,22 @@ ignored while ``i_ptp_valid`` is low.
 A resynchronization in progress does not delay a switch while the outputs
 still run on time from before the step, so a boundary that the outputs reach
 before a step appears at the outputs switches in its own cycle, and a
-backward step from just after it does not repeat the switch. When the
-lookup of a resynchronization starts with a switch decided and not yet taken,
-and the position found lies in the first half of the hypercycle or within
-2,048 ns before its end, the switch takes place in the cycle in which the
-lookup starts, and the lookup reads the new lists. This covers a step that
-carries the time past the boundary. Otherwise the switch waits for the next
-boundary. In every case the lists, the placement records and the filter table
-swap once and together, and the gates and hold change only on the new lists
-after the swap.
+backward step from just after it does not repeat the switch.
+
+When a step appears at the outputs with a switch decided and not yet taken,
+and the position after the step lies in the first half of the hypercycle, the
+switch takes place in the last output cycle before the step. For a forward
+step that carries the time past B, this is the output cycle that holds B. The
+gates and hold then keep their state until the resynchronization ends, and
+its lookup reads the new lists. The same holds, with the switch in the cycle
+in which the lookup starts, when the lookup of any other resynchronization
+starts with a switch still decided and the position found lies in the first
+half of the hypercycle or within 2,048 ns before its end. This covers a rise
+of ``i_ptp_valid``, a write of ``BASE_NS`` and a step that follows another
+before its lookup. Otherwise the switch waits for the next boundary. In every
+case the lists, the placement records and the filter table swap once and
+together, and the gates and hold change only on the new lists after the
+swap.
 
 Time and gate execution
 -----------------------
@@ -1212,8 +1219,8 @@ Every request is answered from one schedule, the one active in the cycle in
 which the request is accepted. Its filter table entry, the scheduled classes
 of ``PORT_CFG``, ``ARRIVAL_EARLY`` and ``ARRIVAL_LATE`` as latched by that
 schedule's commit, and the placement records of its eligibility slots all come
-from that schedule. A request accepted before the output cycle that holds the
-boundary of a switch is therefore answered from the previous schedule,
+from that schedule. A request accepted before the output cycle in which a switch
+takes place is therefore answered from the previous schedule,
 although its response appears up to 21 cycles after the switch, and a request
 accepted in that cycle or later from the new one. Before the first switch
 after reset no schedule is active, so every matched frame drops as

@@ -42,6 +42,8 @@ module sag_cycle_timer
     input  logic [PORTS-1:0] i_port_ready,
     output logic             o_resync,
     output logic             o_lookup,
+    output logic             o_jump,
+    output logic [POS_W-1:0] o_jump_pos,
 
     // Start of the current hypercycle as a full time
     output ptp_t o_cycle_start,
@@ -323,6 +325,23 @@ module sag_cycle_timer
       end
     end
   end
+
+  // Mark the step sample when its position leaves the reduction
+  logic step5_r;
+  logic step6_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step5_r <= 1'b0;
+      step6_r <= 1'b0;
+    end else begin
+      step5_r <= step4_r;
+      step6_r <= step5_r;
+    end
+  end
+
+  assign o_jump     = step6_r;
+  assign o_jump_pos = pa6_r[POS_W-1:0];
 
   // Track the position two output cycles ahead
   logic [POS_W-1:0] pt_r;

@@ -76,6 +76,8 @@ module sag_gate_unit
   logic [     15:0] trav;
   logic [PORTS-1:0] port_ready;
   logic             resync;
+  logic             jump;
+  logic [POS_W-1:0] jump_pos;
 
   sag_cycle_timer #(
       .PORTS(PORTS)
@@ -106,6 +108,8 @@ module sag_gate_unit
       .i_port_ready    (port_ready),
       .o_resync        (resync),
       .o_lookup        (lookup),
+      .o_jump          (jump),
+      .o_jump_pos      (jump_pos),
       .o_cycle_start   (cycle_start),
       .o_cycle_start_ok(cycle_start_ok),
       .o_cur_slot      (o_cur_slot),
@@ -123,6 +127,7 @@ module sag_gate_unit
   logic [POS_W-1:0]      lead_from;
   logic                  next_decided;
   logic                  next_swap;
+  logic                  next_quiet;
   logic [PORTS-1:0][7:0] ccfg_sched;
   logic [PORTS-1:0][7:0] new_sched;
 
@@ -153,11 +158,14 @@ module sag_gate_unit
       .i_lookup        (lookup),
       .i_seek          (seek),
       .i_seek_pos      (seek_pos),
+      .i_jump          (jump),
+      .i_jump_pos      (jump_pos),
       .o_fetch_new     (fetch_new),
       .o_fetch_stop    (fetch_stop),
       .o_lead_from     (lead_from),
       .o_next_decided  (next_decided),
       .o_next_swap     (next_swap),
+      .o_next_quiet    (next_quiet),
       .o_decided       (o_decided),
       .o_swap          (o_swap),
       .o_late          (o_late),
@@ -191,6 +199,7 @@ module sag_gate_unit
         .i_lead_from    (lead_from),
         .i_next_decided (next_decided),
         .i_next_swap    (next_swap),
+        .i_next_quiet   (next_quiet),
         .o_act_en       (o_ex_act_en[p]),
         .o_act_addr     (o_ex_act_addr[p]),
         .i_act_data     (i_ex_act_data[p]),

@@ -32,6 +32,7 @@ module sag_port_exec
     input logic [POS_W-1:0] i_lead_from,
     input logic             i_next_decided,
     input logic             i_next_swap,
+    input logic             i_next_quiet,
 
     // List reads, one cycle latency
     output logic                        o_act_en,
@@ -53,7 +54,7 @@ module sag_port_exec
   localparam logic [POS_W:0] CYCLE = EX_CYCLE;
   localparam int unsigned D_W = EX_D_W;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     EX_IDLE,
     EX_WAIT,
     EX_PROBE,
@@ -61,7 +62,8 @@ module sag_port_exec
     EX_INIT,
     EX_INIT2,
     EX_SEEK,
-    EX_RUN
+    EX_RUN,
+    EX_HOLD
   } ex_mode_e;
 
   // Mode and list window
@@ -185,9 +187,11 @@ module sag_port_exec
   logic        [    7:0] st_gate_nxt;
   logic                  st_hold_nxt;
   logic                  swap_now;
+  logic                  quiet_now;
 
-  assign stepping = (mode_r == EX_RUN) || (mode_r == EX_SEEK);
-  assign swap_now = i_next_swap && ((mode_r == EX_RUN) || (mode_r == EX_IDLE));
+  assign stepping  = (mode_r == EX_RUN) || (mode_r == EX_SEEK);
+  assign swap_now  = i_next_swap && !i_next_quiet && ((mode_r == EX_RUN) || (mode_r == EX_IDLE));
+  assign quiet_now = i_next_swap && i_next_quiet;
 
   always_comb begin
     a_s           = ds1_r - D_W'(i_next_inc);
@@ -345,6 +349,13 @@ module sag_port_exec
         end
         if (run_req_r) begin
           run_rd_r <= 1'b1;
+        end
+
+        // Stop on the old list until the seek of the resynchronization
+        if (quiet_now) begin
+          mode_r    <= EX_HOLD;
+          run_req_r <= 1'b0;
+          run_rd_r  <= 1'b0;
         end
 
         // Switch to entry 0 of the new list
@@ -505,6 +516,11 @@ module sag_port_exec
       o_hold        <= ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns < i_next_pos1);
       o_close_sched <= cs_sw;
       o_close_other <= co_sw;
+    end else if (quiet_now) begin
+      // Keep the gates and hold through a swap inside a resynchronization, which the lookup
+      // places on the new list
+      o_close_sched <= '0;
+      o_close_other <= '0;
     end else if (!act_r) begin
       o_gate        <= i_dflt;
       o_hold        <= i_next_decided && new_hold;
@@ -533,7 +549,15 @@ module sag_port_exec
 
   // Lookup and seek finish within their bound
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      not ((mode_r != EX_RUN && mode_r != EX_IDLE) [*56]));
+      not ((mode_r != EX_RUN && mode_r != EX_IDLE && mode_r != EX_HOLD) [*56]));
+
+  // Outputs stay put from a swap inside a resynchronization until its seek
+  logic hold_still;
+  assign hold_still = (quiet_now || mode_r == EX_HOLD) && !i_next_safe;
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_still |=> $stable(o_gate));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_still |=> $stable(o_hold));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_r == EX_HOLD && !i_seek |=> mode_r == EX_HOLD);
 
   // One event per cycle while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

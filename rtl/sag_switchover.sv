@@ -30,6 +30,8 @@ module sag_switchover
     input logic             i_lookup,
     input logic             i_seek,
     input logic [POS_W-1:0] i_seek_pos,
+    input logic             i_jump,
+    input logic [POS_W-1:0] i_jump_pos,
 
     // Port executor control
     output logic             o_fetch_new,
@@ -37,6 +39,7 @@ module sag_switchover
     output logic [POS_W-1:0] o_lead_from,
     output logic             o_next_decided,
     output logic             o_next_swap,
+    output logic             o_next_quiet,
 
     // Status of the current output cycle
     output logic                  o_decided,
@@ -183,21 +186,26 @@ module sag_switchover
   logic in_window;
   logic win_prev_r;
   logic decide;
+  logic bnd_swap;
+  logic jump_swap;
   logic force_swap;
   logic swap;
   logic cancel;
 
   // Decide only in the first window cycle, so a commit accepted after the decision point
   // waits for the next hypercycle. Swap at the boundary while the position is exact, which
-  // holds after a step until the step itself reaches the position. A boundary that passed
-  // during a resynchronization, or that lies close ahead of its lookup, swaps at the seek,
-  // before the lookup reads the lists.
+  // holds after a step until the step itself reaches the position. A step that carries the
+  // time into the first half swaps in the last exact cycle before it, which holds the
+  // boundary. Any other boundary that passed during a resynchronization, or that lies close
+  // ahead of its lookup, swaps at the seek, before the lookup reads the lists.
   assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
   assign cancel = i_sw_cancel && pend_r && !dec_r;
   assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
       && ge_ok_r[1] && i_cycle_start_ok && ge_a_r;
-  assign force_swap = dec_r && i_seek && ((i_seek_pos < HALF_CYCLE) || (i_seek_pos >= SEEK_GUARD));
-  assign swap = dec_r && ((i_next_bnd && i_next_exact && !i_lookup) || force_swap);
+  assign bnd_swap = i_next_bnd && i_next_exact && !i_lookup;
+  assign jump_swap = i_jump && i_next_exact && (i_jump_pos < HALF_CYCLE);
+  assign force_swap = i_seek && ((i_seek_pos < HALF_CYCLE) || (i_seek_pos >= SEEK_GUARD));
+  assign swap = dec_r && (bnd_swap || jump_swap || force_swap);
 
   // Arm the request ARM_CYCLES after it, once the change time is reduced and every executor
   // holds the new entries and the lead of its new list
@@ -241,6 +249,9 @@ module sag_switchover
   assign o_next_decided = decide || (dec_r && !swap);
   assign o_next_swap    = swap;
 
+  // A swap away from the boundary leaves the outputs to the lookup
+  assign o_next_quiet = swap && !bnd_swap;
+
   // Register the output cycle status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,6 +284,9 @@ module sag_switchover
 
   // One swap per decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap |=> !o_swap);
+
+  // Swaps away from the boundary only in a resynchronization
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_next_quiet |-> i_resync);
 
   // Decision only when armed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> pend_r && armed_r);

@@ -908,6 +908,7 @@ module tb_gate_unit;
   int           dut_swap_cycle = -1;
   bit           holdover_switch_seen;
   logic   [7:0] gate_prev    [PORTS];
+  logic         hold_prev    [PORTS];
 
   function automatic longint sat16(input longint v);
     return (v >= 64'shFFFF) ? 64'shFFFF : ((v < 0) ? 0 : v);
@@ -1120,16 +1121,23 @@ module tb_gate_unit;
       end
     end
 
-    // After the swap a gate changes only to the new list's value, also while resynchronizing
-    if (dut_swap_cycle >= 0 && k > dut_swap_cycle && k <= dut_swap_cycle + RECOVER && skip[k]
-        && !safe_exp[k]) begin
+    // From the swap on a gate or hold changes only to the new list's value, also while
+    // resynchronizing
+    if ((swap === 1'b1 || dut_swap_cycle >= 0 && k > dut_swap_cycle
+        && k <= dut_swap_cycle + RECOVER) && skip[k] && !safe_exp[k]) begin
       for (int p = 0; p < PORTS; p++) begin
         if (gate_state[p] !== gate_prev[p] && gate_state[p] !== g_exp[p]) begin
           mismatch(k, $sformatf("gate[%0d] change after the swap", p), gate_state[p], g_exp[p]);
         end
+        if (hold[p] !== hold_prev[p] && hold[p] !== h_exp[p]) begin
+          mismatch(k, $sformatf("hold[%0d] change after the swap", p), hold[p], h_exp[p]);
+        end
       end
     end
-    for (int p = 0; p < PORTS; p++) gate_prev[p] = gate_state[p];
+    for (int p = 0; p < PORTS; p++) begin
+      gate_prev[p] = gate_state[p];
+      hold_prev[p] = hold[p];
+    end
 
     if (skip[k]) begin
       if (bad_gate) note_recovery(k);
@@ -1361,10 +1369,10 @@ module tb_gate_unit;
       errors++;
     end
 
-    // A boundary that the step carries the time past swaps when the lookup starts
-    if (test == "step_over_boundary" && (dut_swap_cycle < model_swap_cycle
-        || dut_swap_cycle > bnd_step_at + RECOVER)) begin
-      $display("step_over_boundary expects the swap within the resynchronization");
+    // A boundary that the step carries the time past swaps in the cycle that holds it
+    if (test == "step_over_boundary" && (dut_swap_cycle != model_swap_cycle
+        || model_swap_cycle != bnd_step_at + LEAD - 1)) begin
+      $display("step_over_boundary expects the swap in the last cycle before the step");
       errors++;
     end
     if (test == "holdover_switch" && (m_swaps != 2 || !holdover_switch_seen)) begin
