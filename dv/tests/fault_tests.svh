@@ -84,18 +84,19 @@
     return pos;
   endfunction
 
-  // Scheduled pops of one stream instance on port e
-  function automatic int unsigned instance_pops(int e, int stream, int n);
+  // Scheduled pops of one stream instance on port e from a cycle on. Frames of an earlier
+  // case carry the same handle and instance, so only pops after the acceptance count.
+  function automatic int unsigned instance_pops(int e, int stream, int n, longint after);
     int unsigned count = 0;
     case (e)
-      0: foreach (g_port[0].u_qm.popped[i]) if (g_port[0].u_qm.popped[i].scheduled && g_port[0].u_qm.popped[i].stream == stream && g_port[0].u_qm.popped[i].instance_index == n) count++;
-      1: foreach (g_port[1].u_qm.popped[i]) if (g_port[1].u_qm.popped[i].scheduled && g_port[1].u_qm.popped[i].stream == stream && g_port[1].u_qm.popped[i].instance_index == n) count++;
-      2: foreach (g_port[2].u_qm.popped[i]) if (g_port[2].u_qm.popped[i].scheduled && g_port[2].u_qm.popped[i].stream == stream && g_port[2].u_qm.popped[i].instance_index == n) count++;
-      3: foreach (g_port[3].u_qm.popped[i]) if (g_port[3].u_qm.popped[i].scheduled && g_port[3].u_qm.popped[i].stream == stream && g_port[3].u_qm.popped[i].instance_index == n) count++;
-      4: foreach (g_port[4].u_qm.popped[i]) if (g_port[4].u_qm.popped[i].scheduled && g_port[4].u_qm.popped[i].stream == stream && g_port[4].u_qm.popped[i].instance_index == n) count++;
-      5: foreach (g_port[5].u_qm.popped[i]) if (g_port[5].u_qm.popped[i].scheduled && g_port[5].u_qm.popped[i].stream == stream && g_port[5].u_qm.popped[i].instance_index == n) count++;
-      6: foreach (g_port[6].u_qm.popped[i]) if (g_port[6].u_qm.popped[i].scheduled && g_port[6].u_qm.popped[i].stream == stream && g_port[6].u_qm.popped[i].instance_index == n) count++;
-      default: foreach (g_port[7].u_qm.popped[i]) if (g_port[7].u_qm.popped[i].scheduled && g_port[7].u_qm.popped[i].stream == stream && g_port[7].u_qm.popped[i].instance_index == n) count++;
+      0: for (int i = 0; i < g_port[0].u_qm.popped.size(); i++) if (g_port[0].u_qm.popped[i].scheduled && g_port[0].u_qm.popped[i].stream == stream && g_port[0].u_qm.popped[i].instance_index == n && g_port[0].u_qm.pop_cycles[i] >= after) count++;
+      1: for (int i = 0; i < g_port[1].u_qm.popped.size(); i++) if (g_port[1].u_qm.popped[i].scheduled && g_port[1].u_qm.popped[i].stream == stream && g_port[1].u_qm.popped[i].instance_index == n && g_port[1].u_qm.pop_cycles[i] >= after) count++;
+      2: for (int i = 0; i < g_port[2].u_qm.popped.size(); i++) if (g_port[2].u_qm.popped[i].scheduled && g_port[2].u_qm.popped[i].stream == stream && g_port[2].u_qm.popped[i].instance_index == n && g_port[2].u_qm.pop_cycles[i] >= after) count++;
+      3: for (int i = 0; i < g_port[3].u_qm.popped.size(); i++) if (g_port[3].u_qm.popped[i].scheduled && g_port[3].u_qm.popped[i].stream == stream && g_port[3].u_qm.popped[i].instance_index == n && g_port[3].u_qm.pop_cycles[i] >= after) count++;
+      4: for (int i = 0; i < g_port[4].u_qm.popped.size(); i++) if (g_port[4].u_qm.popped[i].scheduled && g_port[4].u_qm.popped[i].stream == stream && g_port[4].u_qm.popped[i].instance_index == n && g_port[4].u_qm.pop_cycles[i] >= after) count++;
+      5: for (int i = 0; i < g_port[5].u_qm.popped.size(); i++) if (g_port[5].u_qm.popped[i].scheduled && g_port[5].u_qm.popped[i].stream == stream && g_port[5].u_qm.popped[i].instance_index == n && g_port[5].u_qm.pop_cycles[i] >= after) count++;
+      6: for (int i = 0; i < g_port[6].u_qm.popped.size(); i++) if (g_port[6].u_qm.popped[i].scheduled && g_port[6].u_qm.popped[i].stream == stream && g_port[6].u_qm.popped[i].instance_index == n && g_port[6].u_qm.pop_cycles[i] >= after) count++;
+      default: for (int i = 0; i < g_port[7].u_qm.popped.size(); i++) if (g_port[7].u_qm.popped[i].scheduled && g_port[7].u_qm.popped[i].stream == stream && g_port[7].u_qm.popped[i].instance_index == n && g_port[7].u_qm.pop_cycles[i] >= after) count++;
     endcase
     return count;
   endfunction
@@ -381,7 +382,7 @@
       for (int e = 0; e < PORTS; e++) begin
         int unsigned pops;
         if (!j.egress[e]) continue;
-        pops = instance_pops(e, j.handle, j.n);
+        pops = instance_pops(e, j.handle, j.n, j.accepted_at);
         if (s == 0) old_discards[e]++;
         else inflight_starts++;
         check(pops == (s == 1 ? 1 : 0),
