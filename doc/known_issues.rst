@@ -8,28 +8,8 @@ proof or by reading the design. Each has one line and its reason.
 Failing tests
 -------------
 
-The tests below are marked ``known`` in ``dv/tests/tests.txt``, so they run in
-``make test`` without failing it. Each fails against the design on the case
-given.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``tb_top.switch_step_forward_boundary``
-     - With a forward step of 10 us from 5 us before the boundary of a
-       decided switch, a request accepted in the boundary cycle still takes
-       the old filter table (dropped with reason 6), two requests accepted
-       just before it get new-schedule slots, and port 1 shows entry 0 of the
-       new list (scheduled gates open, hold set) during the
-       resynchronization although the time is 5 us past the boundary.
-   * - ``tb_top.switch_step_backward_boundary``
-     - With a backward step of 10 us from 2 us after the boundary, the test
-       counts two starts on their egress port for each of several frames
-       passed on the new schedule, where it expects one. The cause is not
-       yet found.
+No test listed in the suite fails. A test marked ``known`` in a
+``tests.txt`` file would be listed here.
 
 Not built yet
 -------------
@@ -66,11 +46,11 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A step that carries the time past the boundary of a decided switch
-     - The switch takes place when the lookup starts, as the specification
-       allows, 6 cycles after the output cycle that holds the boundary in
-       ``tb_gate_unit.step_over_boundary``. A filter request in those cycles
-       still reads the old filter table.
+   * - A switch taken when a lookup starts
+     - After a rise of ``i_ptp_valid``, a write of ``BASE_NS`` or a second
+       step before the lookup of the first, a decided switch whose boundary
+       has passed takes place when the lookup starts, so filter requests
+       accepted in the cycles before it still take the old schedule.
    * - Hold lead from a large ``SWITCH_MARGIN``
      - Before a switch the new list's lead is raised from its first hold
        request after the decision threshold, so with a margin of several
