@@ -273,3 +273,83 @@ RTL and the specification.
        that is shadow at its RAM read, which is the bank of the ``RB_ADDR``
        write while ``STATUS.decided`` is low.
      - none
+
+Review of the pipelined selection and the align
+-----------------------------------------------
+
+A later review read the specification of the pipelined transmission
+selection and of the align that copies only the records written since the
+last align, without the RTL. Its findings and their outcome follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Preemptable classes 0 and 1 queued, hold low, and a MAC merge
+       sublayer that raises busy two cycles after a pop. Class 1 pops in
+       cycle k, and class 0 popped in k + 2 while the channel still held
+       class 1's frame, because only one cycle after a preemptable pop was
+       masked.
+     - medium
+     - Both channels now mask the two cycles after their own pop, and the
+       specification states that busy rises one or two cycles after the pop
+       and when it falls.
+     - ``tb_tx_sel.pre_spacing``, ``tb_tx_sel.random``
+   * - P2
+     - Before the first switch, a 1,522-byte express frame of class 5 at the
+       head 5 us before the boundary. One sentence called the time until
+       close unbounded, the switchover section capped it at the boundary
+       plus the open time of entry 0.
+     - medium
+     - None in the RTL, which applies the cap from the decision of every
+       switch. The transmission selection section now says so.
+     - ``tb_top.review_first_switch_express_cap``
+   * - P3
+     - A 68-byte frame with ``START_GUARD`` 64 in a window without slack,
+       popped in the last allowed cycle. The length check measured to the
+       pop, but the first bit leaves at the end of the pop cycle, so a frame
+       that passed could end up to one cycle after the close.
+     - medium
+     - The length check measures to the first bit, at the end of the pop
+       cycle, and the specification states that delay. The overrun count
+       keeps its one-cycle resolution, which is now stated.
+     - ``tb_tx_sel.length_limit``, ``tb_top.zero_slack``,
+       ``tb_top.review_min_start_guard``
+   * - P4
+     - ``START_GUARD`` 4 ns was accepted, but every scheduled frame was
+       withdrawn by the queue manager before its earliest pop.
+     - medium
+     - ``START_GUARD`` below 16 ns is rejected with ``F_CONFIG``, and the
+       specification states the queue manager latency behind that minimum.
+     - ``tb_top.review_min_start_guard``, ``tb_validator.val_codes``
+   * - P5
+     - A remove of a background stream in the middle of a run on a list of
+       256 entries was rejected with ``F_OVERFLOW``. The specification did
+       not say whether the stream stayed placed, so the outcome of the next
+       remove or add was open.
+     - medium
+     - None in the RTL, which marks the windows again and restores the
+       placed flag. The commit protocol now states it for every rejected
+       incremental commit.
+     - ``tb_top.commit_remove_overflow``
+   * - P7
+     - A cancel written while a full commit was computed could be read as
+       ``ERR_BUSY`` with no wait state or ``ERR_CANCEL`` with one.
+     - low
+     - None in the RTL, which refuses it with ``ERR_CANCEL`` after one wait
+       state and leaves the commit running. The refusal table now says so.
+     - ``tb_regs.cancel``
+   * - P8
+     - 200 streams with ``ARRIVAL_EARLY`` and ``ARRIVAL_LATE`` of 65,535 ns
+       passing frames during an align. The stated delay counted only gates
+       that opened during the align, so it counted none of them.
+     - low
+     - None in the RTL. The performance section bounds the delay by one
+       cycle per passed frame whose records are read, at most ``STREAMS``.
+     - none, no commit time test sends traffic during an align

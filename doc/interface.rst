@@ -244,7 +244,7 @@ decided.
      - Cause
    * - 1
      - ``ERR_BUSY``
-     - descriptor read or write, commit, or GCL, filter table or record read-back while a commit is computed
+     - descriptor read or write, commit other than a cancel, or GCL, filter table or record read-back while a commit is computed
    * - 2
      - ``ERR_PENDING``
      - descriptor write or commit (other than a cancel) while a switch is pending
@@ -253,7 +253,7 @@ decided.
      - unmapped address, or write to a read-only register
    * - 4
      - ``ERR_CANCEL``
-     - cancel with no pending switch, or after the switch was decided
+     - cancel with no pending switch, also while a commit is computed, or after the switch was decided
    * - 5
      - ``ERR_STRB``
      - write with partial byte strobes
@@ -555,6 +555,14 @@ fault classes into ``FAULT_CLASSES``, and leaves the active banks, ``LAST_GEN``
 and the modified vector unchanged. ``STATUS[23:16]`` is 0 after an accepted
 commit.
 
+A rejected incremental commit also leaves the occupancy, the placement
+metadata and the placed flags as they were. A rejected add frees the windows
+that it placed, and a rejected remove marks its windows again from its
+placement records. A stream whose remove was rejected with ``F_OVERFLOW``
+therefore stays placed: the same remove is rejected again with
+``F_OVERFLOW`` and an add of it is rejected with ``F_ADD_STATE``. A
+rejected full commit that reached placement leaves the occupancy stale.
+
 While ``STATUS.busy`` is set, descriptor reads are refused as well. While
 ``STATUS.busy`` or ``STATUS.pending`` is set, descriptor writes and a
 new commit are refused (``ERR_BUSY`` or ``ERR_PENDING``) and the running work
@@ -567,7 +575,9 @@ cycle of the ``COMMIT`` write. The reference model uses the latched values.
 A cancel (mode 3) is accepted while a switch is pending and not yet decided
 (``STATUS.decided`` low). It drops the pending switch, keeps the active
 banks, and sets ``STATUS.stale``, so the next commit must be a full one.
-``LAST_GEN`` keeps the cancelled generation.
+``LAST_GEN`` keeps the cancelled generation. A cancel written while a commit
+is computed finds no pending switch, so it is refused with ``ERR_CANCEL``
+after its one wait state, and the commit runs on undisturbed.
 
 Commit phases
 ~~~~~~~~~~~~~
@@ -632,8 +642,9 @@ faults occur only after validation passed.
    * - 3
      - ``F_CONFIG``
      - 0
-     - ``HOLD_ADVANCE`` below 64, ``SWITCH_MARGIN`` outside 4,096 to
-       4,000,000, or a scheduled class that is not express on an enabled port
+     - ``HOLD_ADVANCE`` below 64, ``START_GUARD`` below 16, ``SWITCH_MARGIN``
+       outside 4,096 to 4,000,000, or a scheduled class that is not express on
+       an enabled port
    * - 4
      - ``F_STALE``
      - 0
@@ -882,8 +893,11 @@ every egress port at 4 to 7 cycles each.
 A is the number of placed streams whose records were written since the last
 align. It counts every placed stream after a full commit, the added stream
 after an add and no stream after a remove. The ingress filter reads the
-active records only for a passed stream frame, so it delays the align by at
-most one cycle per stream instance whose stream gate opens during the align.
+active records only for a passed stream frame, and it delays the align by at
+most one cycle for every passed stream frame whose records it reads during the align.
+A stream passes at most one frame per instance, and the gates of two
+instances of one stream lie more than 360 us apart while an align takes less
+than 10 us, so the delay is at most ``STREAMS`` cycles.
 
 The formulas are largest for 256 streams of 500 us with 16 instances each and
 a bound equal to the period, 64-byte frames, and ``ARRIVAL_LATE`` and
@@ -1134,18 +1148,36 @@ The conditions below are those of cycle k - 1 for a pop in cycle k.
 An express frame of class c starts when its head was valid, its gate is
 open, ``i_mm_exp_busy`` is low, no express frame was started in the two
 cycles before cycle k, and ``8 * (bytes + 20)`` ns is at most the time until
-its gate closes as it stands in cycle k. That time is the time until close
-of cycle k - 1 less the length in ns of cycle k - 1, so the length check is
-exact at the cycle of the pop. The highest such class starts. A preemptable
-frame starts when its head was valid, its gate is open, ``o_hold`` is low,
-``i_mm_pre_busy`` is low, no preemptable frame was started in cycle k - 1
-and no express frame starts in cycle k, highest class first. A preemptable
-frame needs no length check because hold preempts it. A class popped in
-cycle k - 1 or k - 2 is not popped in cycle k, because its registered head is
-the one already started. When the gate of the class of an express frame in
-progress closes while ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts.
-In the safe state and before the first switch, the length check uses the time
-until the default or safe gates change, which is unbounded.
+its gate closes as it stands at the first bit, at the end of cycle k. That
+time is the time until close of cycle k - 1 less the lengths in ns of cycles
+k - 1 and k, so a frame that passes the check ends at or before the close.
+The highest such class starts. A preemptable frame starts when its head was
+valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
+preemptable frame was started in the two cycles before cycle k and no express
+frame starts in cycle k, highest class first. A preemptable frame needs no
+length check because hold preempts it. A class popped in cycle k - 1 or
+k - 2 is not popped in cycle k, because its registered head is the one
+already started.
+
+In the safe state, and before the first switch after reset is decided, the
+time until close is unbounded. From the decision of a switch, the first one
+included, to its boundary, the cap given under switchover applies.
+
+The MAC merge sublayer takes a pop at the end of cycle k. When the channel
+is free, it sends the first bit of the frame at that edge, at ``t(k+1)``,
+and this is the delay that the length check assumes. It must raise the busy
+signal of the channel in cycle k + 1 or k + 2, and keep it high until the
+channel can take the next frame. Selection starts no frame on a channel in
+the two cycles after its own pop, so either latency is safe. Express busy
+falls in the first cycle that starts at or after the end of the frame, its
+first bit plus ``8 * (bytes + 20)`` ns. Preemptable busy falls after the
+last fragment of the frame.
+
+When the gate of the class of an express frame in progress closes in a cycle
+in which ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts. Note that busy
+resolves the end of the frame only to one cycle, so a frame that ends by its
+close but after the start of the output cycle that holds the close is
+counted as well.
 
 Note that the gates of cycle k can differ from those the decision saw only
 where the time until close does not cover it: at the entry into the safe
@@ -1162,6 +1194,15 @@ The queue manager must keep to this handshake:
   frame two cycles later. A pop in those two cycles starts that frame. A
   scheduled frame that must be discarded ``START_GUARD`` ns after its
   eligibility slot is therefore withdrawn two cycles earlier.
+* A scheduled frame whose eligibility slot ``o_cur_slot`` first shows in
+  cycle j is shown as a head from cycle j + 1 at the latest.
+
+``o_cur_slot`` first shows a slot in the cycle after the one that holds the
+slot start, so with this handshake the earliest pop of a scheduled frame
+comes in the fourth cycle after the one that holds the gate edge, less than
+7.5 ns after it, and its first bit one cycle later. ``START_GUARD`` must
+therefore be at least 16 ns, which leaves room for the two cycles of
+withdrawal. A commit with a lower value is rejected with ``F_CONFIG``.
 
 Frame dispatch and ingress filter
 ---------------------------------

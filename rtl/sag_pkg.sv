@@ -42,6 +42,7 @@ package sag_pkg;
   localparam int unsigned MIN_SWITCH_MARGIN = 4096;
   localparam int unsigned MAX_SWITCH_MARGIN = 4_000_000;
   localparam int unsigned HOLD_EDGE_NS = 64;
+  localparam int unsigned MIN_START_GUARD = 16;
   localparam int unsigned MAX_GUARD_NS = 2047;
 
   // Commit modes

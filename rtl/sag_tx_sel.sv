@@ -61,6 +61,7 @@ module sag_tx_sel
   logic       express_r;
   logic [7:0] popped_r;
   logic       exp_started_r;
+  logic       pre_started_r;
   logic [7:0] fresh;
   logic [7:0] fits;
   logic [7:0] exp_ready;
@@ -78,14 +79,16 @@ module sag_tx_sel
       head_wire_r[c] <= {2'b00, bytes_ifg, 3'b000};
     end
 
+    // Measure from the first bit, which leaves at the end of the cycle of the pop
     assign close_ns = i_sched[c] ? close_sched_pop : close_other_pop;
-    assign fits[c]  = head_wire_r[c] <= close_ns;
+    assign fits[c]  = head_wire_r[c] + 16'(i_next_inc) <= close_ns;
   end
 
-  // A class popped in this or the previous cycle still shows its old head
+  // A class popped in this or the previous cycle still shows its old head. Each channel waits
+  // two cycles after its own pop, because the MAC merge sublayer may raise busy only then.
   assign fresh     = ~(pop_r | popped_r);
   assign exp_free  = !i_mm_exp_busy && !express_r && !exp_started_r;
-  assign pre_free  = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r);
+  assign pre_free  = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r) && !pre_started_r;
 
   assign exp_ready = head_valid_r & fresh & i_gate & i_express & fits & {8{exp_free}};
   assign pre_ready = head_valid_r & fresh & i_gate & ~i_express & {8{pre_free}};
@@ -128,12 +131,14 @@ module sag_tx_sel
       pop_class_r   <= '0;
       popped_r      <= '0;
       exp_started_r <= 1'b0;
+      pre_started_r <= 1'b0;
     end else begin
       pop_r         <= pop;
       express_r     <= pop_express;
       pop_class_r   <= pop_class;
       popped_r      <= pop_r;
       exp_started_r <= express_r;
+      pre_started_r <= pop_r != '0 && !express_r;
     end
   end
 
@@ -217,7 +222,8 @@ module sag_tx_sel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_d && o_tx_express |-> !exp_busy_d);
   a_pre_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_q_pop != '0 && !o_tx_express |=> o_q_pop == '0 || o_tx_express);
+    o_q_pop != '0 && !o_tx_express |=> (o_q_pop == '0 || o_tx_express)
+        ##1 (o_q_pop == '0 || o_tx_express));
   a_pre_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     live_d && o_q_pop != '0 && !o_tx_express |-> !hold_d && !pre_busy_d);

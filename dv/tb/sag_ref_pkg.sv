@@ -325,6 +325,7 @@ package sag_ref_pkg;
 
     function bit config_bad();
       if (lcfg.hold_advance < MIN_HOLD_ADVANCE) return 1;
+      if (lcfg.start_guard < MIN_START_GUARD) return 1;
       if (lcfg.switch_margin < MIN_SWITCH_MARGIN || lcfg.switch_margin > MAX_SWITCH_MARGIN)
         return 1;
       for (int p = 0; p < ports; p++)

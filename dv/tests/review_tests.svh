@@ -167,8 +167,9 @@
     expect_starts(8, "early and cross-hypercycle frames");
   endtask
 
-  // Long express frame of an unscheduled class waiting at a switch
-  task automatic test_switch_express_cap();
+  // Long express frame of an unscheduled class waiting at a switch, or at the first switch after
+  // reset with the default gates as the old state
+  task automatic test_switch_express_cap(bit first);
     logic [127:0] boundary;
     longint pop_cycle = -1;
     logic [127:0] pop_ns;
@@ -178,21 +179,24 @@
     bench_write(A_PORT_CFG + 16'(4 * 2), 32'hE0C0_00FF);
 
     // Old list: one window at slot 1,000 on port 2
-    load_stream(0, 16'h0D00, 8'h04, 0, 7, 8000, 64, 1, offset_for_slot(1000, 64), bound_for(64, 3000));
-    commit_full(boundary_after(u_ptp.cycle, 250_000));
-    wait_switch();
-    check(model.rec_active[2][0] == 1000, "old window not at slot 1000");
+    if (!first) begin
+      load_stream(0, 16'h0D00, 8'h04, 0, 7, 8000, 64, 1, offset_for_slot(1000, 64),
+                  bound_for(64, 3000));
+      commit_full(boundary_after(u_ptp.cycle, 250_000));
+      wait_switch();
+      check(model.rec_active[2][0] == 1000, "old window not at slot 1000");
+      drop_stream(0);
+    end
 
     // New list: one window at slot 14 on port 2
-    drop_stream(0);
     load_stream(1, 16'h0D01, 8'h04, 0, 7, 8000, 64, 1, offset_for_slot(14, 64), bound_for(64, 3000));
-    boundary = switch_ns + 128'(CYCLE_NS);
+    boundary = first ? boundary_after(u_ptp.cycle, 250_000) : switch_ns + 128'(CYCLE_NS);
     commit_full(boundary);
     check(model.rec_shadow[2][16] == 14, "new window not at slot 14");
     window_end = (14 + window_len(64, 64)) * SLOT_NS;
 
     // Skip ahead, then queue the long frame 1,000 ns before the boundary
-    step_to_position(7_900_000);
+    if (!first) step_to_position(7_900_000);
     send_frame(0, 1, 7, 64, boundary + 128'(offset_for_slot(14, 64)), 0);
     wait_until_ns(boundary - 128'd1000);
     note("queueing a 1522-byte class 5 express frame on port 2");
@@ -262,6 +266,41 @@
     check(status[2] && !status[3], $sformatf("STATUS 0x%08h after the new switch", status));
   endtask
 
+  // START_GUARD below its minimum is refused, and zero-slack windows work at the minimum
+  task automatic test_min_start_guard();
+    bit accepted;
+    int unsigned sizes[2] = '{74, 106};
+    bench_start();
+    configure_ports();
+    foreach (sizes[i])
+      load_stream(i, 600 + i, 8'h1 << (i + 1), 0, 7, 4000, sizes[i], 1,
+                  aligned_offset(sizes[i], 40_000 + 50_000 * i), bound_for(sizes[i], 0));
+
+    // One ns below the minimum
+    bench_write(A_START_GUARD, MIN_START_GUARD - 1);
+    commit(MODE_FULL, 0, boundary_after(u_ptp.cycle, 300_000), accepted, 0);
+    check(!accepted, "commit with START_GUARD below the minimum accepted");
+
+    // At the minimum, with the queue managers on the same guard
+    bench_write(A_START_GUARD, MIN_START_GUARD);
+    g_port[1].u_qm.guard_ns = MIN_START_GUARD;
+    g_port[2].u_qm.guard_ns = MIN_START_GUARD;
+    foreach (sizes[i])
+      load_stream(i, 600 + i, 8'h1 << (i + 1), 0, 7, 4000, sizes[i], 1,
+                  aligned_offset(sizes[i], 40_000 + 50_000 * i), bound_for(sizes[i], 0));
+    commit_full(boundary_after(u_ptp.cycle, 300_000));
+    wait_switch();
+    foreach (sizes[i]) begin
+      note($sformatf("%0d bytes: window at slot %0d, %0d slots", sizes[i],
+                     model.rec_active[i+1][16*i], window_len(sizes[i], MIN_START_GUARD)));
+      check(8 * (sizes[i] + 20) + MIN_START_GUARD == window_len(sizes[i], MIN_START_GUARD) * SLOT_NS,
+            "window has slack");
+    end
+    start_frames(0, 2, 2);
+    wait_cycles(8_000_000 * 1000 / 1876 + 40_000);
+    expect_starts(frames_sent, "zero-slack streams at the minimum START_GUARD");
+  endtask
+
   task automatic review_dispatch(input string name, output bit found);
     found = 1;
     case (name)
@@ -269,8 +308,10 @@
       "review_stranded_frame_full": test_stranded_frame(1);
       "review_wrong_port_babble": test_wrong_port_babble();
       "review_early_instance": test_early_instance();
-      "review_switch_express_cap": test_switch_express_cap();
+      "review_switch_express_cap": test_switch_express_cap(0);
+      "review_first_switch_express_cap": test_switch_express_cap(1);
       "review_cancel_step_back": test_cancel_step_back();
+      "review_min_start_guard": test_min_start_guard();
       default: found = 0;
     endcase
   endtask

@@ -300,6 +300,7 @@ module tb_regs;
   int unsigned               n_sw_cancel = 0;
   int unsigned               rb_max_delay = 30;
   bit                        poll = 1;
+  bit                        cancel_in_busy = 0;
   int unsigned               choice;
 
   task automatic fail(input string msg);
@@ -906,7 +907,11 @@ module tb_regs;
     @(posedge clk);
     #1;
     while (busy || result_valid) begin
-      if (poll && ($urandom % 3) == 0) rd(A_STATUS);
+      if (cancel_in_busy && busy) begin
+        wr(A_COMMIT, 32'h3);
+        rd(A_APB_ERR);
+        cancel_in_busy = 0;
+      end else if (poll && ($urandom % 3) == 0) rd(A_STATUS);
       else step(1);
       if (++guard > 5000) begin
         fail("commit never finished");
@@ -1200,10 +1205,12 @@ module tb_regs;
 
   task automatic test_cancel();
     int cancels;
-    $display("cancel: before and after the decision, and with nothing pending");
+    $display("cancel: before and after the decision, with nothing pending, and while busy");
     wr(A_COMMIT, 32'h3);
     for (int n = 0; n < 12; n++) begin
+      cancel_in_busy = 1;
       run_commit(clean_scen(MODE_FULL, 0));
+      if (cancel_in_busy) fail("commit ended before the cancel while busy");
       cancels = n_sw_cancel;
       if (n % 3 == 0) begin
         decided = 1'b1;

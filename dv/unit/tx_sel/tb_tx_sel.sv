@@ -68,15 +68,16 @@ module tb_tx_sel;
   bit                m_exp;
   bit          [7:0] m_popped;
   bit                m_exp_prev;
+  bit                m_pre_prev;
   bit                m_in_flight;
   bit                m_reported;
   logic        [2:0] m_class;
   bit                m_overrun_due;
 
-  // Time until close in the cycle of the pop
+  // Time until close at the first bit, which leaves at the end of the cycle of the pop
   function automatic int unsigned close_at_pop(int c);
     int unsigned close = sched[c] ? 32'(close_sched) : 32'(close_other);
-    return (close > m_inc) ? close - m_inc : 0;
+    return (close > m_inc + int'(next_inc)) ? close - m_inc - int'(next_inc) : 0;
   endfunction
 
   // Selection decided in this cycle for the next one
@@ -94,7 +95,7 @@ module tb_tx_sel;
     end
     for (int c = 7; c >= 0; c--) begin
       if (m_head_valid[c] && fresh[c] && gate[c] && !express[c] && !hold && !mm_pre_busy
-          && !(m_pop != 0 && !m_exp)) begin
+          && !(m_pop != 0 && !m_exp) && !m_pre_prev) begin
         pop[c] = 1'b1;
         return;
       end
@@ -115,6 +116,7 @@ module tb_tx_sel;
       m_exp         <= 0;
       m_popped      <= '0;
       m_exp_prev    <= 0;
+      m_pre_prev    <= 0;
       m_in_flight   <= 0;
       m_reported    <= 0;
       m_class       <= 0;
@@ -158,6 +160,7 @@ module tb_tx_sel;
         if (exp_overrun_now) m_reported <= 1;
       end
       m_exp_prev <= m_exp;
+      m_pre_prev <= m_pop != 0 && !m_exp;
       m_popped   <= m_pop;
       m_pop      <= next_pop;
       m_exp      <= next_exp;
@@ -205,7 +208,7 @@ module tb_tx_sel;
   task automatic test_length_limit();
     int unsigned lens[4] = '{64, 65, 1000, 1522};
     int unsigned incs[2] = '{1, 3};
-    $display("length_limit: exact limit on scheduled and other close times at the pop");
+    $display("length_limit: exact limit on scheduled and other close times at the first bit");
     foreach (lens[i]) begin
       foreach (incs[j]) begin
         automatic int unsigned wire_ns = 8 * (lens[i] + 20);
@@ -219,23 +222,23 @@ module tb_tx_sel;
         step(1);
 
         // Scheduled class against the scheduled close time
-        close_sched = 16'(wire_ns + incs[j]);
+        close_sched = 16'(wire_ns + 2 * incs[j]);
         close_other = 16'd0;
         q_valid = 8'h80;
         expect_pop(8'h80, 1, $sformatf("len %0d inc %0d at the limit", lens[i], incs[j]));
         flush();
-        close_sched = 16'(wire_ns + incs[j] - 1);
+        close_sched = 16'(wire_ns + 2 * incs[j] - 1);
         q_valid = 8'h80;
         expect_pop(8'h00, 0, $sformatf("len %0d inc %0d one ns short", lens[i], incs[j]));
         flush();
 
         // Unscheduled express class against the other close time
         close_sched = 16'd0;
-        close_other = 16'(wire_ns + incs[j]);
+        close_other = 16'(wire_ns + 2 * incs[j]);
         q_valid = 8'h40;
         expect_pop(8'h40, 1, $sformatf("len %0d inc %0d other at the limit", lens[i], incs[j]));
         flush();
-        close_other = 16'(wire_ns + incs[j] - 1);
+        close_other = 16'(wire_ns + 2 * incs[j] - 1);
         q_valid = 8'h40;
         expect_pop(8'h00, 0, $sformatf("len %0d inc %0d other one ns short", lens[i], incs[j]));
         flush();
@@ -274,6 +277,22 @@ module tb_tx_sel;
     expect_pop(8'h00, 0, "nothing while both busy", 3);
     mm_exp_busy = 1'b0;
     expect_pop(8'h80, 1, "express in the cycle after the channel is idle", 1);
+    flush();
+  endtask
+
+  task automatic test_pre_spacing();
+    $display("pre_spacing: a second preemptable frame waits for busy raised two cycles late");
+    idle_inputs();
+    gate    = 8'hFF;
+    q_valid = 8'h03;
+    expect_pop(8'h02, 0, "class 1 first");
+    q_valid = 8'h01;
+    expect_pop(8'h00, 0, "nothing in the cycle after the pop", 1);
+    expect_pop(8'h00, 0, "class 0 waits while busy is not yet up", 1);
+    mm_pre_busy = 1'b1;
+    expect_pop(8'h00, 0, "class 0 waits while the channel is busy", 4);
+    mm_pre_busy = 1'b0;
+    expect_pop(8'h01, 0, "class 0 once the channel is free", 1);
     flush();
   endtask
 
@@ -406,6 +425,7 @@ module tb_tx_sel;
       "length_limit":   test_length_limit();
       "express_vs_pre": test_express_vs_pre();
       "hold":           test_hold();
+      "pre_spacing":    test_pre_spacing();
       "overrun":        test_overrun();
       "priority":       test_priority();
       "random":         test_random(50_000);

@@ -215,6 +215,7 @@ module tb_val_harness
 
   function automatic bit config_bad();
     if (cfg.hold_advance < 64) return 1;
+    if (cfg.start_guard < 16) return 1;
     if (cfg.switch_margin < 4096 || cfg.switch_margin > 4_000_000) return 1;
     for (int p = 0; p < int'(PORTS); p++) begin
       if (cfg.port_enable[p] && (cfg.port_cfg[p].sched & ~cfg.port_cfg[p].express) != 0) return 1;
@@ -469,7 +470,7 @@ module tb_val_harness
     if ($urandom_range(2) == 0) begin
       cfg.arrival_late = 16'($urandom_range(65535));
       cfg.fwd_latency  = 16'($urandom_range(65535));
-      cfg.start_guard  = 11'($urandom_range(2047));
+      cfg.start_guard  = 11'($urandom_range(2047, 16));
     end
   endtask
 
@@ -624,6 +625,8 @@ module tb_val_harness
   endtask
 
   // Commit-level fault of the named code
+  int config_pick = -1;
+
   task automatic inject_commit(input int unsigned code);
     int i;
     unique case (code)
@@ -634,10 +637,11 @@ module tb_val_harness
         end
       end
       3: begin
-        unique case ($urandom_range(
-            3
+        unique case (config_pick >= 0 ? config_pick : $urandom_range(
+            4
         ))
           0: cfg.hold_advance = 16'($urandom_range(63));
+          3: cfg.start_guard = 11'($urandom_range(15));
           1: cfg.switch_margin = POS_W'($urandom_range(4095));
           2: cfg.switch_margin = POS_W'($urandom_range(8_388_607, 4_000_001));
           default: begin

@@ -73,6 +73,13 @@ module tb_validator;
       u_mid.scen_code(code);
       u_small.scen_code(code);
     end
+
+    // Every configuration fault once
+    for (int pick = 0; pick <= 4; pick++) begin
+      u_full.config_pick = pick;
+      u_full.scen_code(3);
+    end
+    u_full.config_pick = -1;
   endtask
 
   task automatic t_multi();
