@@ -338,6 +338,18 @@ last align, without the RTL. Its findings and their outcome follow.
        placed flag. The commit protocol now states it for every rejected
        incremental commit.
      - ``tb_top.commit_remove_overflow``
+   * - P6
+     - A cancel whose access phase starts in the cycle in which the switch is
+       decided could be read as meeting either an undecided or a decided
+       switch, so the switch could be dropped or go ahead after an
+       ``OKAY`` response.
+     - low
+     - The same outcome as F8 of the review of the filter change. The
+       specification states that a cancel is checked against the state of
+       the first cycle of its access phase, that a cancel starting in the
+       cycle before the decision is accepted and the switch is not decided,
+       and that a later one is refused.
+     - ``tb_regs.switch_cycle``
    * - P7
      - A cancel written while a full commit was computed could be read as
        ``ERR_BUSY`` with no wait state or ``ERR_CANCEL`` with one.
