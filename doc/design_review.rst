@@ -349,7 +349,8 @@ last align, without the RTL. Its findings and their outcome follow.
        the first cycle of its access phase, that a cancel starting in the
        cycle before the decision is accepted and the switch is not decided,
        and that a later one is refused.
-     - ``tb_regs.switch_cycle``
+     - ``tb_regs.cancel`` (a cancel before and after the decision input rises),
+       ``tb_regs.switch_cycle``
    * - P7
      - A cancel written while a full commit was computed could be read as
        ``ERR_BUSY`` with no wait state or ``ERR_CANCEL`` with one.
