@@ -14,7 +14,7 @@ SEED = "saguenay-mutants-1"
 FIRST_DRAW = 30
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
 
-SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv", "sag_top.sv"}
+SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_exec_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv", "sag_top.sv"}
 
 # Unit of each file, in table order
 UNITS = [
@@ -24,7 +24,7 @@ UNITS = [
     ("alloc", r"sag_alloc.*"),
     ("gcl", r"sag_gcl.*"),
     ("banks", r"sag_banks"),
-    ("gate", r"sag_cycle_timer|sag_switchover|sag_port_exec|sag_gate_unit"),
+    ("gate", r"sag_cycle_timer|sag_switchover|sag_port_exec.*|sag_gate_unit"),
     ("tx_sel", r"sag_tx_sel"),
     ("filter", r"sag_flt_.*|sag_ingress_filter"),
 ]
