@@ -994,6 +994,21 @@ module tb_gate_unit;
     end
   endtask
 
+  // Tell whether the safe state held in an output cycle or in the RECOVER cycles before it,
+  // because the executor leaves the safe state through its default gates, which never close
+  function automatic bit near_safe(input int k);
+    for (int j = (k > RECOVER ? k - RECOVER : 0); j <= k; j++) if (safe_exp[j]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Tell whether an output cycle lies inside the resynchronization window of a time step
+  function automatic bit in_step_window(input int k);
+    foreach (win_at[i]) begin
+      if (k >= win_at[i] + LEAD - 1 && k < win_at[i] + RECOVER) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Record a mismatch inside a resynchronization window for the recovery measurement
   task automatic note_recovery(input int k);
     foreach (win_at[i]) begin
@@ -1137,6 +1152,17 @@ module tb_gate_unit;
     for (int p = 0; p < PORTS; p++) begin
       gate_prev[p] = gate_state[p];
       hold_prev[p] = hold[p];
+    end
+
+    // Check that no time until close reads unbounded inside a resynchronization, where both
+    // read zero once the step is seen and the countdown from before the step shows until then
+    if (skip[k] && !near_safe(k) && in_step_window(k)) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (close_sched[p] === 16'hFFFF && cs_exp[p] != 16'hFFFF)
+          mismatch(k, $sformatf("close_sched[%0d] in a resync", p), close_sched[p], 0);
+        if (close_other[p] === 16'hFFFF && co_exp[p] != 16'hFFFF)
+          mismatch(k, $sformatf("close_other[%0d] in a resync", p), close_other[p], 0);
+      end
     end
 
     if (skip[k]) begin
