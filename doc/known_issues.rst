@@ -24,6 +24,10 @@ Not built yet
        the routed netlist, a gate-level test and an X-start reset check)
      - It is a release step outside the per-landing checks and has not been
        run. Only full-size synthesis with a layout estimate has been run.
+   * - The 50-seed regression
+     - ``make regress SEEDS=50`` takes about seven hours at two jobs on the
+       development machine. It was stopped after 42 runs (seeds 1 and 2 of
+       all 20 tests, all passed), so no figure for 50 seeds is claimed.
    * - Top-level testbench at the reduced size (2 ports, 16 streams)
      - The reduced build is linted and four units are proved at that size,
        and the validator's unit testbench runs at 2 and 5 ports, but the

@@ -176,6 +176,13 @@ test and seed, then ``regress: P passed, F failed of T runs`` and the failing
 test and seed pairs, and exits with 1 when any run failed. A test marked
 ``known`` counts as failed there too.
 
+``make regress SEEDS=50 JOBS=2`` was started once on the released RTL, with
+20 tests in the list. It was stopped after 42 runs for lack of time, with
+seeds 1 and 2 complete for every test and seed 3 for three tests, and all 42
+runs passed. The 50-seed run has not been completed, and the known-issues list
+says so. ``make regress SEEDS=2`` also passed all 30 runs of the 15 tests the
+list held before the switch fault tests joined it.
+
 Unit testbenches
 ----------------
 
