@@ -26,8 +26,9 @@ Not built yet
        run. Only full-size synthesis with a layout estimate has been run.
    * - The 50-seed regression
      - ``make regress SEEDS=50`` takes about seven hours at two jobs on the
-       development machine. It was stopped after 42 runs (seeds 1 and 2 of
-       all 20 tests, all passed), so no figure for 50 seeds is claimed.
+       development machine. It was stopped after 42 distinct runs (seed 1 of
+       all 20 tests and seed 2 of 19, all passed), so no figure for 50 seeds
+       is claimed.
    * - Top-level testbench at the reduced size (2 ports, 16 streams)
      - The reduced build is linted and four units are proved at that size,
        and the validator's unit testbench runs at 2 and 5 ports, but the

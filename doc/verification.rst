@@ -177,9 +177,9 @@ test and seed pairs, and exits with 1 when any run failed. A test marked
 ``known`` counts as failed there too.
 
 ``make regress SEEDS=50 JOBS=2`` was started once on the released RTL, with
-20 tests in the list. It was stopped after 42 runs for lack of time, with
-seeds 1 and 2 complete for every test and seed 3 for three tests, and all 42
-runs passed. The 50-seed run has not been completed, and the known-issues list
+20 tests in the list. It was stopped for lack of time after 42 distinct runs:
+seed 1 of every test, seed 2 of every test but ``step_boundary``, and seed 3
+of three tests. All of them passed. The 50-seed run has not been completed, and the known-issues list
 says so. ``make regress SEEDS=2`` also passed all 30 runs of the 15 tests the
 list held before the switch fault tests joined it.
 
