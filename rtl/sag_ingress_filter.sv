@@ -498,7 +498,7 @@ module sag_ingress_filter
     o_rsp_valid == accepted_hist_r[LATENCY-1]);
 
   a_ready_onehot :
-  assert property (@(posedge i_clk) $onehot0(o_req_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready));
   a_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> o_req_ready == '0);
   a_ready_granted :
