@@ -29,9 +29,9 @@ export MACRO_PLACE_HALO = 2 2
 # Time the reset from the clock tree on, once placement has buffered it
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
 
-# Give the port clock the tree's latency before any timing repair sees the
-# tree, so repair waits for global routing
-export POST_CTS_TCL = $(PNR_DIR)/port_latency.tcl
+# Count the port delays from the tree before any timing repair sees it, and
+# let repair wait for global routing
+export POST_CTS_TCL = $(PNR_DIR)/port_reference.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # Write the per-corner slacks and route checks for report.py

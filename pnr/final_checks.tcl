@@ -7,9 +7,6 @@ proc signoff_section { channel name command } {
   puts $channel [string trim $text]
 }
 
-# Align the port clock with the routed tree before any figure is taken
-source [file join $::env(PNR_DIR) port_latency.tcl]
-
 set signoff_file [open [file join $::env(REPORTS_DIR) 6_signoff.rpt] w]
 
 # Report the worst end and every failing end of each check at each corner

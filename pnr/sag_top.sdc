@@ -12,19 +12,15 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 
-# Time the ports against a virtual clock of the same period. After the clock
-# tree is built, port_latency.tcl gives it the latency of the tree, so that a
-# neighbour clocked by the same tree sees the budgets of synthesis.
-create_clock -name port_clock -period $clk_period
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks port_clock]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks port_clock]
-
-# Constrain every port but the clock
+# The port delays are the budgets of synthesis, counted from the clock edge.
+# Once the tree is built, port_reference.tcl counts them from the clock's
+# arrival at the register of median latency, at each corner, because a
+# neighbour clocked by the same tree launches and captures at that time.
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -max $input_max -clock port_clock $inputs
-set_input_delay -min $input_min -clock port_clock $inputs
-set_output_delay -max $output_max -clock port_clock [all_outputs]
-set_output_delay -min $output_min -clock port_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock $inputs
+set_input_delay -min $input_min -clock core_clock $inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # The reset fans out to every register unbuffered until placement repairs it,
 # so its paths are left out here and time_reset.tcl times them from then on.
