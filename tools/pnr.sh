@@ -16,7 +16,8 @@ mkdir -p "$out"
 echo "pnr: $netlist into $out, $($router -version 2>&1 | head -n 1)"
 start=$(date +%s)
 set +e
-make -C "$out" -f "$flow/Makefile" DESIGN_CONFIG="$PWD/pnr/config.mk" PNR_DIR="$PWD/pnr" \
+# Run the flow's stages one by one, also under make -j, whose order it needs
+env -u MAKEFLAGS -u MFLAGS make -C "$out" -f "$flow/Makefile" DESIGN_CONFIG="$PWD/pnr/config.mk" PNR_DIR="$PWD/pnr" \
   WORK_HOME="$out" OPENROAD_EXE="$router" SYNTH_NETLIST_FILES="$netlist" \
   POST_DETAIL_ROUTE_TCL="$PWD/tools/routed_repair.tcl" finish 2>&1 \
   | tee "$out/flow.log" | grep --line-buffered -E '^([0-9]_[0-9a-z_]+ +[0-9]+ |\[ERROR)'
