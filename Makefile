@@ -92,7 +92,7 @@ pnr-report: pnr-layout
 # Prove the routed netlist equal to the RTL
 pnr-equiv: pnr-layout
 	@if [ -z "$(EQUIV)" ]; then echo "pnr: no equivalence check is set (EQUIV)"; exit 1; fi
-	$(EQUIV) --netlist $(PNR_ROUTED) --top sag_top
+	$(EQUIV) --out $(PNR_BUILD)/equiv --netlist $(PNR_ROUTED) --top sag_top
 
 clean:
 	rm -rf $(BUILD)
