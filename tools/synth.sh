@@ -7,7 +7,7 @@ source tools/asap7_libs.sh
 
 echo "synth: sag_top, slow corner, $(nproc) threads"
 gatesyn --top sag_top "${libs[@]}" --threads "$(nproc)" \
-  "${synth_opts[@]}" --stat "$out/cells.txt" \
+  "${synth_opts[@]}" --stat "$out/cells.txt" --stages "$out/stages" \
   -o "$out/sag_top.v" -F rtl/sag.f 2>&1 | tee "$out/synth.log"
 
 # Report the figures of the run
