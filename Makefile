@@ -89,10 +89,10 @@ pnr-layout: pnr-netlist
 pnr-report: pnr-layout
 	python3 pnr/report.py $(PNR_BUILD)/layout/reports/asap7/sag_top/base $(PNR_BUILD)/layout/logs/asap7/sag_top/base
 
-# Prove the routed netlist equal to the RTL
+# Prove the routed netlist equal to the RTL, led by the stages of its synthesis
 pnr-equiv: pnr-layout
 	@if [ -z "$(EQUIV)" ]; then echo "pnr: no equivalence check is set (EQUIV)"; exit 1; fi
-	$(EQUIV) --out $(PNR_BUILD)/equiv --netlist $(PNR_ROUTED) --top sag_top
+	$(EQUIV) --out $(PNR_BUILD)/equiv --netlist $(PNR_ROUTED) --top sag_top --hints $(PNR_BUILD)/synth/stages
 
 clean:
 	rm -rf $(BUILD)
