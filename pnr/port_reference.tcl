@@ -29,10 +29,9 @@ if { [llength $delays] == 0 } {
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 unset_input_delay -clock core_clock $inputs
 unset_output_delay -clock core_clock [all_outputs]
-set reference_args "-reference_pin \[get_pins \{$reference\}\]"
+set clock_args {-clock [get_clocks {core_clock}]}
+set reference_args "$clock_args -reference_pin \[get_pins \{$reference\}\]"
 foreach line $delays {
-  regsub { -reference_pin \[get_pins \{[^\}]*\}\]} $line {} line
-  set clock_args {-clock [get_clocks {core_clock}]}
-  eval [string map [list $clock_args "$clock_args $reference_args"] $line]
+  eval [string map [list $clock_args $reference_args] $line]
 }
 puts "port reference: [llength $delays] port delays moved"
