@@ -366,3 +366,74 @@ last align, without the RTL. Its findings and their outcome follow.
      - None in the RTL. The performance section bounds the delay by one
        cycle per passed frame whose records are read, at most ``STREAMS``.
      - none, no commit time test sends traffic during an align
+
+Review of the switchover changes
+--------------------------------
+
+The last changes to the switchover were reviewed from the specification
+alone: the new list's hold lead from the decision threshold, the decision in
+holdover, and the switch in the cycle that holds the boundary when a step
+carries the time past it. The cases were worked by hand and no test has run
+them yet. None is fixed in this release, and each is listed in the known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - With ``SWITCH_MARGIN`` 4,000,000 and a switch decided, a backward step
+       of 10 us at position 4,000,100 lands at 3,990,100, in the first half,
+       so the step rule takes the switch about 4 ms before the boundary. At
+       the default margin a backward step of about 3.94 ms, or a rise of
+       ``i_ptp_valid`` after a restart of the time source, does the same.
+     - high
+     - None yet. The proposed fix switches at a step only when the time
+       before the step is below the boundary and the time after it is at or
+       past it, and never on a backward step.
+     - none
+   * - W2
+     - With a switch decided, a second step before the first one's lookup
+       (or a ``BASE_NS`` write or a rise of ``i_ptp_valid``) whose lookup
+       finds a position within 2,048 ns of the end of the hypercycle takes
+       the switch when the lookup starts, up to 8 slots before the boundary.
+     - high
+     - None yet. The proposed fix drops that clause and keeps the swap in
+       the cycle that holds the boundary.
+     - none
+   * - W3
+     - A ``BASE_NS`` write while a switch is decided starts a lookup whose
+       position can lie in the first half, so the switch is taken at once, on
+       no boundary and possibly before the change time.
+     - medium
+     - None yet. The proposed fix refuses ``BASE_NS`` writes while a switch
+       is pending.
+     - none
+   * - W4
+     - ``HOLD_ADVANCE`` larger than ``SWITCH_MARGIN`` (12,000 ns against
+       4,096 ns) is accepted, and the new list's lead is searched only from
+       the decision threshold, so hold for a window at slot 0 of the new list
+       rises late and a preemptable fragment can be on the wire at the
+       boundary.
+     - medium
+     - None yet. The proposed fix rejects such a commit with ``F_CONFIG``.
+     - none
+   * - W5
+     - A forward step larger than ``SWITCH_MARGIN`` from before the decision
+       threshold leaves no output cycle past the threshold, so the switch
+       waits a hypercycle and counts as late.
+     - low
+     - None yet.
+     - none
+   * - W6
+     - For a step that lands exactly on the boundary the specification names
+       two switch cycles, the last before the step and the first after it.
+     - low
+     - None yet. The wording should name the output cycle that holds the
+       boundary.
+     - none

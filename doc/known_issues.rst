@@ -20,10 +20,6 @@ Not built yet
 
    * - Item
      - Reason
-   * - ``make pnr`` (placement and routing at both corners, equivalence of
-       the routed netlist, a gate-level test and an X-start reset check)
-     - It is a release step outside the per-landing checks and has not been
-       run. Only full-size synthesis with a layout estimate has been run.
    * - The 50-seed regression
      - ``make regress SEEDS=50`` takes about seven hours at two jobs on the
        development machine. It was stopped after 42 distinct runs (seed 1 of
@@ -56,6 +52,26 @@ Weaknesses
        step before the lookup of the first, a decided switch whose boundary
        has passed takes place when the lookup starts, so filter requests
        accepted in the cycles before it still take the old schedule.
+   * - A backward step or a time restart while a switch is decided
+     - Found by reading the specification (review row W1), not yet run: a
+       step whose new position lies in the first half of the hypercycle takes
+       a decided switch at once, so a large backward step, or a backward step
+       of 10 us with ``SWITCH_MARGIN`` near 4 ms, switches the lists away
+       from a boundary.
+   * - A switch taken within 2,048 ns before the boundary
+     - Review row W2, not yet run: after a second step, a ``BASE_NS`` write
+       or a rise of ``i_ptp_valid`` whose lookup finds a position within
+       2,048 ns of the end of the hypercycle, a decided switch is taken when
+       the lookup starts, up to 8 slots early.
+   * - ``BASE_NS`` written while a switch is decided
+     - Review row W3, not yet run: the lookup it starts can take the switch
+       at once, on no boundary.
+   * - ``HOLD_ADVANCE`` above ``SWITCH_MARGIN``
+     - Review row W4, not yet run: the commit is accepted, and hold for a new
+       window at slot 0 can rise late at the first switch to that list.
+   * - A forward step over the whole decision stretch
+     - Review row W5, not yet run: the switch waits a hypercycle and counts
+       as late.
    * - Hold lead from a large ``SWITCH_MARGIN``
      - Before a switch the new list's lead is raised from its first hold
        request after the decision threshold, so with a margin of several

@@ -236,6 +236,23 @@ outputs are defined only then. The test reads registers and a descriptor
 word and waits for time synchronization, so that each of them is sampled. It
 also runs in RTL in ``make test``.
 
+Layout
+------
+
+``make pnr`` synthesizes the full-size block, runs the two netlist tests
+above, places and routes the netlist at the slow (WC) and fast (BC) corners of
+ASAP7 and prints the layout figures from ``pnr/report.py``, which fails on a
+missing section, an unparsed line or a missed target. It then proves the
+routed netlist equal to the RTL. The settings are ``pnr/config.mk`` and the
+constraints ``pnr/sag_top.sdc``. Before the clock tree is built the ports
+are timed as in synthesis. After it, each port delay counts from the clock's
+arrival at the register of median latency at each corner, because a
+neighbouring block on the same tree launches and captures at that time. The
+clock period and the separate minimum and maximum port delays are the
+synthesis values. The whole block is laid out at full size, and no unit or
+reduced size is laid out separately. The run on the released RTL took 8 min
+50 s on six threads.
+
 Proofs and planted faults
 -------------------------
 
