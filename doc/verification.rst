@@ -272,9 +272,8 @@ against the 90 % target. No RTL line or branch is excluded. The build is
 unoptimized, because the compiler takes too long on the optimized C++, so
 the eleven longest top-level tests are left out by default, as listed with the
 reason in ``dv/tests/coverage_skip.txt``. They still run in ``make test``,
-and ``make coverage FULL=1`` runs them too. The data of a full run gave 98.0 %
-of lines and 97.8 % of branches, with and without the eight tests that were
-left out then. A test that leaves no coverage data fails the run, with its
+and ``make coverage FULL=1`` runs them too. A full run was not made on the
+released RTL. A test that leaves no coverage data fails the run, with its
 name and log.
 
 Functional coverage
@@ -319,9 +318,9 @@ covergroup bin.
      - direction, size below 1 us, below 10 us, exactly 10 us and above
        10 us, and their cross
 
-A ``make coverage`` run without ``FULL`` (``JOBS=2``, 77 minutes) gave
-98.0 % of lines (2,916 of 2,975), 97.8 % of branches (3,475 of 3,553) and
-84 of 129 covergroup bins.
+A ``make coverage`` run without ``FULL`` on the released RTL gave 98.2 % of
+lines (3,099 of 3,157), 98.1 % of branches (3,673 of 3,746) and 84 of 129
+covergroup bins.
 
 .. list-table::
    :header-rows: 1

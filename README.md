@@ -103,7 +103,9 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make equiv` | proof that the full-size synthesized netlist equals the RTL, with the RAM macros compared at their pins |
 | `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL |
 
-`make pnr` lays out the whole block at full size. It takes longer than the
+`.ci/run` took 46 minutes on eight cores for the released RTL, past the half
+hour that the continuous integration aims at, mostly in the unoptimized
+coverage build. `make pnr` lays out the whole block at full size. It takes longer than the
 continuous integration allows on two cores, so it runs outside it, as do
 `make regress`, `make synth`, `make io-paths` and `make equiv`.
 
@@ -125,7 +127,7 @@ released RTL.
 | Edges exact again after a forward step (3.5 us across an edge, 8.5 us across the boundary) | two slots (273 cycles) | 43 cycles | `make test`, `tb_top.step_forward_edge`, `tb_top.step_boundary` |
 | Edges exact again after a 10 us backward step | two slots (273 cycles) | 0 cycles | `make test`, `tb_top.step_backward_edge`, `tb_top.step_boundary` |
 | Scheduled frames in their windows, 16 streams, a babbling port and full preemptable queues | all | 32 of 32, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_flood` |
-| Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
+| Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
 | Synthesis, full size, slow corner | no negative slack | met with 45 ps to spare (layout estimate) | `make synth` |
@@ -138,11 +140,11 @@ released RTL.
 | Layout size | | 277,463 cells and 71 macros in a 413,421 um2 core, 40.9 % used | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved (215,416 cells) in 100 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
-| Mutants killed | 30, at most two waived | MUTANTS | `make mutants` |
-| Reduced-size proofs | | FORMAL | `make formal` |
-| Line and branch coverage of the RTL | 90 % | COVERAGE | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
-| Covergroup bins of the top-level testbench | | BINS, every empty bin listed with its reason in the verification guide | `make coverage` |
-| Unit and top-level tests | all pass | TESTS | `make test` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Reduced-size proofs | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
+| Line and branch coverage of the RTL | 90 % | 98.2 % of lines (3,099 of 3,157), 98.1 % of branches (3,673 of 3,746) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
+| Covergroup bins of the top-level testbench | | 84 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
+| Unit and top-level tests | all pass | 163 passed, 0 failed, none marked as a known failure | `make test` |
 
 ## Known issues
 
