@@ -104,6 +104,13 @@ Weaknesses
        ``tb_top.perf_full_worst_scan``, while the formulas bound a full
        commit at 204,724 cycles, because no list can make every instance read
        its whole range.
+   * - ``OVERRUN_COUNT`` resolves a frame's end only to one cycle
+     - The counter works from the MAC merge busy level, so an express frame
+       that ends inside the cycle holding its close, before the close, still
+       counts as an overrun. The specification states it.
+   * - Continuous integration time
+     - ``.ci/run`` took 46 minutes on eight cores, past the half hour it aims
+       at, mostly in the unoptimized coverage build of the top-level tests.
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).
