@@ -1334,3 +1334,656 @@ Interrupt
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
 Writing 1 to a bit of ``IRQ_STATUS`` clears it. When an event and the clear
 meet in one cycle, the event wins.
+
+FRER unit interface specification
+=================================
+
+``sag_frer_top`` is the frame replication and elimination unit of the
+switch, after IEEE 802.1CB-2017 (Frame Replication and Elimination for
+Reliability), clause 7.4, for a relay system. It works on frame descriptors.
+For each frame the parser identifies the stream, decodes the R-TAG if there is
+one, and sends one request on its ingress port's channel. The unit answers
+with what to do: pass or drop, the sequence number that the frame carries on,
+the egress ports to which it is replicated, and the ports on which it leaves
+with an R-TAG. The queue manager and the egress frame editor act on the
+answer. Stream identification and the frame editing are outside the unit.
+
+The unit builds sequence generation, sequence recovery with the vector and
+the match recovery algorithms, the recovery timeout, latent error detection,
+stream splitting and the sequence encode decision. Individual recovery, HSR
+and PRP are not built. The unit is used alone and has no signal to or from
+``sag_top``. Its package is ``sag_frer_pkg`` and its file list is
+``rtl/sag_frer.f``.
+
+Parameters and constants
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``PORTS``
+     - 8 (2 to 8 legal)
+     - request channels, one per ingress port, and width of the egress masks
+   * - ``STREAMS``
+     - 256 (16 is also legal)
+     - stream handles, each with its own configuration, state and counters
+   * - ``SEQ_W``
+     - 16
+     - sequence number width, numbers are modulo 65,536
+   * - ``HISTORY_MAX``
+     - 32
+     - longest vector recovery history, the shortest is 2
+   * - ``OP_WRITE_LAG``
+     - 7
+     - cycles from an operation's issue to its write-back
+   * - ``OP_ANSWER_LAG``
+     - 8
+     - cycles from an operation's issue to its answer on the response port
+   * - ``TICK_CYCLES_MIN``
+     - 4,096
+     - smallest legal ``TICK_CYCLES``
+
+A handle is ``$clog2(STREAMS)`` bits wide at the ports (8 at full size).
+
+Clock and reset
+---------------
+
+The unit has one clock, ``i_clk`` (533 MHz), and one synchronous active-low
+reset, ``i_rst_n``. Every output takes its reset value at the first rising
+edge at which ``i_rst_n`` is low and keeps it while ``i_rst_n`` is low. In
+such a cycle ``o_pready`` and every ``o_req_ready`` are low, no answer is
+given, and a handshake transfers nothing.
+
+After reset the APB slave accepts a transfer in the first cycle. The unit then
+runs its initialisation walk, which writes every stream in one cycle each:
+mode off, the configuration all zero, the state of a SequenceRecoveryReset
+(below) with every other state field zero, and every counter zero. The walk
+takes ``STREAMS`` cycles. ``STATUS.INIT_DONE`` rises when it ends, and every
+request channel becomes ready in the same cycle, at most 300 cycles after
+``i_rst_n`` rises. Until then a ``CMD`` write is refused with ``BUSY``.
+
+A reset in mid-traffic loses every stream's configuration, state and
+counters, the global counter, and the answers to requests in flight. A
+requester recognises a lost answer because every answer echoes its request's
+tag. Register values return to their reset values.
+
+Ports
+-----
+
+``[P]`` marks one element per channel. Every output is driven by a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction and width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in, 1
+     - clock and synchronous active-low reset
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in, 1
+     - APB4 control
+   * - ``i_paddr``
+     - in, 12
+     - byte address, bits [1:0] ignored
+   * - ``i_pwdata``, ``o_prdata``
+     - in and out, 32
+     - APB4 data
+   * - ``i_pstrb``
+     - in, 4
+     - write strobes, a write needs ``4'hf``
+   * - ``i_pprot``
+     - in, 3
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out, 1
+     - APB4 response
+   * - ``o_irq``
+     - out, 1
+     - interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+   * - ``i_req_valid[P]``, ``o_req_ready[P]``
+     - in and out, 1 each
+     - request handshake
+   * - ``i_req_tag[P]``
+     - in, 8
+     - requester tag, echoed by the answer
+   * - ``i_req_stream[P]``
+     - in, handle width
+     - stream handle
+   * - ``i_req_has_seq[P]``
+     - in, 1
+     - the frame carries an R-TAG
+   * - ``i_req_seq[P]``
+     - in, 16
+     - the R-TAG's sequence number, ignored without an R-TAG
+   * - ``o_rsp_valid[P]``
+     - out, 1
+     - an answer in this cycle, no back-pressure
+   * - ``o_rsp_tag[P]``
+     - out, 8
+     - the request's tag
+   * - ``o_rsp_pass[P]``
+     - out, 1
+     - forward the frame (1) or drop it (0)
+   * - ``o_rsp_edit[P]``
+     - out, 1
+     - the editor applies the fields below (1) or leaves the frame as it came
+       (0)
+   * - ``o_rsp_seq[P]``
+     - out, 16
+     - the sequence number the frame carries on
+   * - ``o_rsp_split[P]``
+     - out, ``PORTS``
+     - egress ports of the replicated frame, zero leaves the choice to the
+       forwarding
+   * - ``o_rsp_rtag[P]``
+     - out, ``PORTS``
+     - egress ports on which the frame leaves with an R-TAG carrying
+       ``o_rsp_seq``, on other ports any R-TAG is removed
+   * - ``o_rsp_reason[P]``
+     - out, 3
+     - why (``frer_reason_e``)
+
+Requests and answers
+--------------------
+
+Each channel holds at most one request. ``o_req_ready`` is high while the
+channel is empty, and a request is accepted in a cycle in which
+``i_req_valid`` and ``o_req_ready`` are both high. ``o_req_ready`` is low from
+the next cycle until the request's operation has issued, and high again in
+the cycle after the issue. Every accepted request gets exactly one answer on
+its own channel's response port, in request order, unless a reset comes
+first. ``o_rsp_pass``, ``o_rsp_edit``, ``o_rsp_seq``, ``o_rsp_split``,
+``o_rsp_rtag`` and ``o_rsp_reason`` are zero in a cycle without an answer.
+
+.. list-table:: Answers
+   :header-rows: 1
+
+   * - Case
+     - pass
+     - edit
+     - seq
+     - split
+     - rtag
+     - reason
+   * - stream in off mode
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``RSN_OFF``
+   * - generate mode, tagged or not
+     - 1
+     - 1
+     - ``GenSeqNum``
+     - split mask
+     - tag mask
+     - ``RSN_GENERATED``
+   * - recover mode, passed by the algorithm
+     - 1
+     - 1
+     - received number
+     - split mask
+     - tag mask
+     - ``RSN_PASSED``
+   * - recover mode, no R-TAG, ``TAKE_NO_SEQ`` set
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``RSN_TAGLESS_PASS``
+   * - recover mode, duplicate
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``RSN_DUPLICATE``
+   * - recover mode, vector algorithm, outside the history window
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``RSN_ROGUE``
+   * - recover mode, no R-TAG, ``TAKE_NO_SEQ`` clear
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``RSN_TAGLESS_DROP``
+
+Only bits below ``PORTS`` of the split and tag masks exist.
+
+Stream configuration
+--------------------
+
+A stream's configuration is written from the four staging words
+``CFG0`` to ``CFG3`` by the write-configuration command. It reads back in
+``RB0`` to ``RB3`` in the same layout. Reserved bits and mask bits at and above
+``PORTS`` are ignored and read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning and legal range
+   * - ``CFG0``
+     - [1:0]
+     - ``MODE``
+     - 0 off, 1 generate, 2 recover, 3 refused
+   * - ``CFG0``
+     - [2]
+     - ``ALG``
+     - 0 vector recovery, 1 match recovery
+   * - ``CFG0``
+     - [3]
+     - ``TAKE_NO_SEQ``
+     - pass frames without an R-TAG in recover mode (frerSeqRcvyTakeNoSequence)
+   * - ``CFG0``
+     - [4]
+     - ``LATENT_EN``
+     - latent error detection
+   * - ``CFG0``
+     - [13:8]
+     - ``HISTORY``
+     - vector history length, 2 to 32
+   * - ``CFG0``
+     - [19:16]
+     - ``PATHS``
+     - paths for the latent error test, 2 to ``PORTS``
+   * - ``CFG1``
+     - [7:0]
+     - ``SPLIT_MASK``
+     - egress ports of a passed frame
+   * - ``CFG1``
+     - [15:8]
+     - ``TAG_MASK``
+     - egress ports on which a passed frame carries an R-TAG
+   * - ``CFG1``
+     - [31:16]
+     - ``RESET_TICKS``
+     - recovery timeout in ticks, 1 to 65,535
+   * - ``CFG2``
+     - [15:0]
+     - ``LATENT_TEST_TICKS``
+     - latent error test period in ticks, 1 to 65,535
+   * - ``CFG2``
+     - [31:16]
+     - ``LATENT_RESET_TICKS``
+     - latent error reset period in ticks, 1 to 65,535
+   * - ``CFG3``
+     - [31:0]
+     - ``LATENT_DIFF``
+     - largest tolerated latent difference
+
+The ranges are checked when the command is written. ``MODE`` 3 is always
+refused. In recover mode ``HISTORY``, ``PATHS`` and ``RESET_TICKS`` must be in
+range, and with ``LATENT_EN`` set both latent periods must be in range too. In
+off and generate mode the other fields are stored unchecked. A refused
+command writes nothing.
+
+Stream state
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - ``ST0`` (``RB4``)
+     - [15:0]
+     - ``REC_SEQ``
+     - RecovSeqNum
+   * - ``ST0``
+     - [16]
+     - ``TAKE_ANY``
+     - TakeAny
+   * - ``ST0``
+     - [17]
+     - ``LATENT_ERROR``
+     - sticky latent error
+   * - ``ST0``
+     - [29:24]
+     - ``FILL``
+     - history positions filled since the last SequenceRecoveryReset, 0 to
+       ``HISTORY``
+   * - ``ST1`` (``RB5``)
+     - [31:0]
+     - ``HISTORY_BITS``
+     - SequenceHistory, bit 0 stands for ``REC_SEQ`` and bit n for
+       ``REC_SEQ`` minus n
+   * - ``ST2`` (``RB6``)
+     - [15:0]
+     - ``REMAINING``
+     - RemainingTicks
+   * - ``ST2``
+     - [31:16]
+     - ``GEN_SEQ``
+     - GenSeqNum
+   * - ``ST3`` (``RB7``)
+     - [31:0]
+     - ``BASE_DIFF``
+     - CurBaseDifference
+   * - ``ST4`` (``RB8``)
+     - [15:0]
+     - ``TEST_COUNT``
+     - ticks until the next latent error test
+   * - ``ST4``
+     - [31:16]
+     - ``RESET_COUNT``
+     - ticks until the next latent error reset
+
+The counters read back in ``RB9`` to ``RB16`` in this order: passed,
+discarded, out of order, rogue, lost, tagless, resets, latent error resets.
+Each is 32 bits and wraps.
+
+Sequence generation
+-------------------
+
+A frame of a stream in generate mode is passed with ``GenSeqNum`` as its
+number, and ``GenSeqNum`` then increments modulo 65,536. An R-TAG already on
+the frame is replaced. The passed counter counts it.
+
+Sequence recovery
+-----------------
+
+A frame of a stream in recover mode with an R-TAG is decided by the stream's
+algorithm. ``delta`` is the received number minus ``REC_SEQ``, modulo 65,536,
+read as a signed number from -32,768 to 32,767. ``H`` is ``HISTORY``.
+*Passing* a frame increments the passed counter and loads ``REMAINING`` with
+``RESET_TICKS``.
+
+A SequenceRecoveryReset sets ``TAKE_ANY``, and clears ``REC_SEQ``,
+``HISTORY_BITS``, ``FILL`` and ``REMAINING``.
+
+With ``TAKE_ANY`` set, both algorithms pass the frame, clear ``TAKE_ANY``, set
+``REC_SEQ`` to the received number, set ``HISTORY_BITS`` to 1 and ``FILL`` to 1.
+
+Vector recovery, with ``TAKE_ANY`` clear, takes the first case that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Counters
+   * - ``delta`` at least ``H``, or at most ``-H``
+     - drop as rogue
+     - rogue
+   * - ``delta`` from ``-(H-1)`` to 0, bit ``-delta`` of the history set
+     - drop as duplicate
+     - discarded
+   * - ``delta`` from ``-(H-1)`` to 0, bit ``-delta`` clear
+     - set the bit, pass
+     - passed, out of order
+   * - ``delta`` from 1 to ``H-1``
+     - shift the history up by ``delta``, set bit 0, ``REC_SEQ`` takes the
+       number, pass
+     - passed, out of order unless ``delta`` is 1, lost
+
+The shift moves history positions ``H-delta`` to ``H-1`` out of the window.
+Each such position that is clear and below ``FILL`` counts one lost number.
+``FILL`` then becomes the smaller of ``FILL + delta`` and ``H``. So a number
+older than the first one accepted after a SequenceRecoveryReset is never
+counted as lost, and a number that falls out of the window unseen is counted
+exactly once. History bits at and above ``H`` read as zero.
+
+Match recovery, with ``TAKE_ANY`` clear, drops a frame whose ``delta`` is 0 as
+a duplicate (discarded), and passes every other frame, setting ``REC_SEQ`` to
+its number and counting out of order unless ``delta`` is 1. Match recovery
+keeps no history and counts no rogue or lost frames.
+
+A frame without an R-TAG in recover mode counts in the tagless counter only.
+It passes if ``TAKE_NO_SEQ`` is set and is dropped otherwise. It changes no
+state.
+
+A frame of a stream in off mode changes no stream state or counter, and
+increments ``UNCONF_COUNT``.
+
+Ticks and the sweep
+-------------------
+
+The tick prescaler counts clock cycles while ``CTRL.TICK_EN`` is set and the
+initialisation walk has ended. It gives a tick every ``TICK_CYCLES`` cycles,
+the first ``TICK_CYCLES`` cycles after the count starts. A write of
+``TICK_CYCLES`` or of ``CTRL`` restarts the count from zero. At each tick the
+sweep visits every stream once, in increasing handle order. A sweep ends when
+the write-back of its last visit is done, within 4,096 cycles of its tick at
+any load. A tick that comes while a sweep runs is not taken, and sets
+``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``. That must never happen with a
+legal ``TICK_CYCLES``.
+
+A visit changes only streams in recover mode. In that order it does:
+
+#. Recovery timeout. With ``TAKE_ANY`` clear, a ``REMAINING`` of zero performs
+   a SequenceRecoveryReset and counts a reset, and any other value is
+   decremented. With ``TAKE_ANY`` set nothing happens. A stream therefore
+   resets at the visit that follows the one that took ``REMAINING`` to zero,
+   between ``RESET_TICKS`` and ``RESET_TICKS`` + 1 ticks after its last
+   passed frame.
+#. Latent error test, with ``LATENT_EN`` set. A ``TEST_COUNT`` of 0 or 1
+   runs the test and reloads ``LATENT_TEST_TICKS``, any other value is
+   decremented.
+#. Latent error reset, with ``LATENT_EN`` set. A ``RESET_COUNT`` of 0 or 1
+   performs a LatentErrorReset, counts a latent error reset and reloads
+   ``LATENT_RESET_TICKS``, any other value is decremented.
+
+Latent error detection
+----------------------
+
+``V`` is (``PATHS`` - 1) times the passed counter, minus the discarded
+counter, modulo 2^32. A LatentErrorReset sets ``BASE_DIFF`` to ``V``. The test
+takes ``BASE_DIFF - V`` modulo 2^32 as a signed 32-bit number and fails when
+its magnitude is larger than ``LATENT_DIFF`` (the magnitude of -2^31 is 2^31).
+A failed test sets the stream's ``LATENT_ERROR``, sets
+``IRQ_STATUS.LATENT`` and writes the handle to ``LATENT_STREAM``.
+
+On a healthy stream of ``PATHS`` paths every number passes once and is
+discarded ``PATHS`` - 1 times, so ``V`` stays constant between resets.
+
+Commands
+--------
+
+A command is written to ``CMD`` with the opcode in bits [2:0] and the handle
+in bits [15:8]. It runs as one operation in the pipeline, atomic with respect
+to the frames of the stream: each frame sees the stream wholly before or
+wholly after it. ``STATUS.CMD_BUSY`` is set from the ``CMD`` write until the
+operation writes back. ``IRQ_STATUS.CMD_DONE`` is set in the cycle in which
+the command's answer would appear if it were a frame request, that is
+``OP_ANSWER_LAG`` cycles after its issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Effect
+   * - 1
+     - write configuration
+     - stores ``CFG0`` to ``CFG3`` as the stream's configuration, with the
+       resets below
+   * - 2
+     - reset generation
+     - ``GEN_SEQ`` becomes 0
+   * - 3
+     - reset recovery
+     - SequenceRecoveryReset, not counted
+   * - 4
+     - clear counters
+     - all eight counters and ``LATENT_ERROR`` become 0, then a
+       LatentErrorReset with both latent countdowns reloaded, not counted
+   * - 5
+     - read
+     - copies the configuration, state and counters into ``RB0`` to ``RB16``,
+       changes nothing
+
+A write of the configuration with new configuration ``N`` over old ``O`` also
+does, in this order:
+
+- a SequenceRecoveryReset, not counted, when ``N`` is in recover mode and
+  ``O`` was not, or ``ALG`` or ``HISTORY`` changed;
+- a LatentErrorReset with both latent countdowns reloaded from ``N``, not
+  counted, when ``N`` is in recover mode with ``LATENT_EN`` set and ``O``
+  was not both, or ``PATHS``, ``LATENT_TEST_TICKS`` or
+  ``LATENT_RESET_TICKS`` changed;
+- ``GEN_SEQ`` becomes 0 when ``N`` is in generate mode and ``O`` was not.
+
+Counters and ``LATENT_ERROR`` are kept by a configuration write.
+
+A ``CMD`` write is refused with ``o_pslverr``, writes its code to
+``APB_ERR`` and starts nothing, when a command is still running or the walk
+has not ended (``BUSY``), when the opcode is 0, 6 or 7 or the handle is not
+below ``STREAMS`` (``OPCODE``), or when a write-configuration command finds
+``CFG0`` to ``CFG3`` out of range (``RANGE``).
+
+Registers
+---------
+
+Every register is 32 bits wide. The slave takes a transfer in its setup phase
+and answers in the first access cycle, with ``o_pready``, ``o_pslverr`` and
+``o_prdata`` from flops. A write with ``i_pstrb`` other than ``4'hf`` is refused
+with ``STRB``. An access to an unmapped address, or a write to a read-only
+register, is refused with ``ADDR`` and reads zero. A refused access changes
+nothing else and writes its code to ``APB_ERR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4652_0100
+     - unit identifier and version 1.0
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x1
+     - [0] ``TICK_EN``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x0
+     - [0] ``INIT_DONE``, [1] ``CMD_BUSY``, [2] ``SWEEP_BUSY``, [3]
+       ``OVERRUN`` (sticky until reset)
+   * - 0x00C
+     - ``TICK_CYCLES``
+     - RW
+     - 533,333
+     - cycles per tick, a write below 4,096 is refused with ``RANGE``
+   * - 0x010
+     - ``CMD``
+     - RW
+     - 0x0
+     - [2:0] opcode, [15:8] handle, reads the last accepted command
+   * - 0x014
+     - ``APB_ERR``
+     - RO
+     - 0x0
+     - [3:0] code of the last refused access
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0
+     - [0] ``CMD_DONE``, [1] ``LATENT``, [2] ``OVERRUN``
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0
+     - [2:0]
+   * - 0x020
+     - ``UNCONF_COUNT``
+     - RO
+     - 0x0
+     - frames of streams in off mode, wraps
+   * - 0x024
+     - ``LATENT_STREAM``
+     - RO
+     - 0x0
+     - [7:0] handle of the last failed latent error test
+   * - 0x040 to 0x04C
+     - ``CFG0`` to ``CFG3``
+     - RW
+     - 0x0
+     - staging words of the write-configuration command
+   * - 0x080 to 0x0C0
+     - ``RB0`` to ``RB16``
+     - RO
+     - 0x0
+     - read-back words of the read command
+
+A set of an ``IRQ_STATUS`` bit by the unit in the same cycle as a write of 1
+to it leaves the bit set. ``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` one
+cycle later. Refusal codes: 1 ``BUSY``, 2 ``OPCODE``, 3 ``RANGE``, 4
+``STRB``, 5 ``ADDR``.
+
+Pipeline and order
+------------------
+
+Every action on a stream is an operation in one read-modify-write pipeline
+over the configuration, state and counter RAMs: a frame request, a command,
+or a sweep visit. An operation issues in cycle 0 and reads the three RAMs at
+its handle, writes them back in cycle ``OP_WRITE_LAG`` (7), and its answer is
+on the channel's response port in cycle ``OP_ANSWER_LAG`` (8).
+
+An arbiter issues at most one operation every second cycle, because the RAMs
+have one port and every operation needs a read and a write. It chooses among
+the eight channels (sources 0 to ``PORTS`` - 1), the command port (source
+``PORTS``) and the sweep (source ``PORTS`` + 1) by round robin: the search
+starts after the last source granted. A source is skipped while an operation
+on its stream is in flight, from its issue to its write-back, so there is no
+bypass and the next operation on a stream issues at the earliest in cycle 8.
+Operations on different streams issue back to back, two cycles apart.
+
+What is seen of the order:
+
+- Operations on one stream take effect one after the other, in issue order.
+- Answers leave in issue order across all channels, at most one every second
+  cycle, so the order of the answers is the order in which frames took
+  effect.
+- A command takes effect between the answers before and the answers after the
+  cycle in which it sets ``IRQ_STATUS.CMD_DONE``.
+- Among requests that wait at the same time, the order is the arbiter's and
+  is not otherwise specified. Two copies of one frame on two channels in the
+  same cycle both get an answer, exactly one of them passes, and which one is
+  free.
+- A sweep visit of a stream falls between its tick and the end of the sweep,
+  and its order against frames of the stream answered in that stretch is
+  free.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+   * - latency from the acceptance cycle to the answer, one channel alone
+     - at most 16 cycles
+   * - latency with all channels at line rate, 64-byte frames, every frame on
+       one stream, the sweep and a command running
+     - at most 96 cycles, and no ``o_req_ready`` low for more than 96 cycles
+   * - sustained rate
+     - every channel at 1 Gb/s indefinitely (one request per 44.8 cycles
+       for the eight together), with no request lost
+   * - sweep
+     - every stream visited within 4,096 cycles of the tick, at full load
+   * - initialisation walk
+     - channels ready at most 300 cycles after reset
