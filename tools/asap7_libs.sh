@@ -26,5 +26,5 @@ done
 # Keep the cell choices of every synthesis run alike
 synth_opts=(
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
-  --sdc syn/sag_top.sdc --same-polarity
+  --sdc "syn/${synth_top:-sag_top}.sdc" --same-polarity
 )

@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
-# Synthesize sag_top at full size for the ASAP7 slow corner
+# Synthesize one top at full size for the ASAP7 slow corner: OUTDIR [TOP FILE_LIST]
 set -euo pipefail
 out=${1:-build/synth}
+synth_top=${2:-sag_top}
+file_list=${3:-rtl/sag.f}
 mkdir -p "$out"
 source tools/asap7_libs.sh
 
-echo "synth: sag_top, slow corner, $(nproc) threads"
-gatesyn --top sag_top "${libs[@]}" --threads "$(nproc)" \
+echo "synth: $synth_top, slow corner, $(nproc) threads"
+gatesyn --top "$synth_top" "${libs[@]}" --threads "$(nproc)" \
   "${synth_opts[@]}" --stat "$out/cells.txt" --stages "$out/stages" \
-  -o "$out/sag_top.v" -F rtl/sag.f 2>&1 | tee "$out/synth.log"
+  -o "$out/$synth_top.v" -F "$file_list" 2>&1 | tee "$out/synth.log"
 
 # Report the figures of the run
 if ! grep -E 'FLOW-040' "$out/synth.log"; then

@@ -3,11 +3,11 @@
 # Simulation of one test: FILES.f TOP TEST SEED WORKDIR
 SIM_RUN := tools/sim_run.sh
 
-# Elaboration check for synthesis
-ELAB := gatesyn lint --top sag_top --rules chip --no-latches
+# Elaboration check for synthesis of a top: $(call ELAB,TOP)
+ELAB = gatesyn lint --top $(1) --rules chip --no-latches
 ELAB_MODELS := $(addprefix --ours ,$(wildcard dv/ram_models/*.sv))
 
-# Full-size synthesis at the slow corner
+# Full-size synthesis at the slow corner: OUTDIR [TOP FILE_LIST]
 SYNTH := bash tools/synth.sh
 
 # Equivalence of the synthesized or a given netlist against the RTL
