@@ -1833,12 +1833,16 @@ A write of the configuration with new configuration ``N`` over old ``O`` also
 does, in this order:
 
 - a SequenceRecoveryReset, not counted, when ``N`` is in recover mode and
-  ``O`` was not, or ``ALG`` or ``HISTORY`` changed;
+  either ``O`` was not in recover mode or ``ALG`` or ``HISTORY`` differs;
 - a LatentErrorReset with both latent countdowns reloaded from ``N``, not
-  counted, when ``N`` is in recover mode with ``LATENT_EN`` set and ``O``
-  was not both, or ``PATHS``, ``LATENT_TEST_TICKS`` or
-  ``LATENT_RESET_TICKS`` changed;
+  counted, when ``N`` is in recover mode with ``LATENT_EN`` set and either
+  ``O`` was not in recover mode with ``LATENT_EN`` set or ``PATHS``,
+  ``LATENT_TEST_TICKS`` or ``LATENT_RESET_TICKS`` differs;
 - ``GEN_SEQ`` becomes 0 when ``N`` is in generate mode and ``O`` was not.
+
+A write into off or generate mode therefore resets nothing of the recovery
+state. A LatentErrorReset never changes ``LATENT_ERROR``. Only frames passed
+by the recovery algorithm (``RSN_PASSED``) load ``REMAINING``.
 
 Counters and ``LATENT_ERROR`` are kept by a configuration write.
 
