@@ -128,6 +128,39 @@ package sag_frer_pkg;
   // Eight stream counters, index 0 in the low word
   typedef logic [COUNTERS-1:0][CNT_W-1:0] frer_counters_t;
 
+  // Operation kinds
+  typedef enum logic [1:0] {
+    OPK_FRAME = 2'd0,
+    OPK_CMD   = 2'd1,
+    OPK_VISIT = 2'd2
+  } frer_op_kind_e;
+
+  // One issued operation
+  typedef struct packed {
+    frer_op_kind_e        kind;
+    logic [HANDLE_W-1:0]  handle;
+    logic [2:0]           channel;
+    logic [REQ_TAG_W-1:0] tag;
+    logic                 has_seq;
+    logic [SEQ_W-1:0]     seq;
+    frer_cmd_e            cmd;
+  } frer_op_t;
+
+  // Datapath result of one operation, valid in its write-back cycle
+  typedef struct packed {
+    logic             pass;
+    logic             edit;
+    logic [SEQ_W-1:0] seq;
+    logic [7:0]       split;
+    logic [7:0]       rtag;
+    frer_reason_e     reason;
+    logic             unconf;
+    logic             latent_fail;
+  } frer_answer_t;
+
+  // Cycles from the RAM read data to the datapath result
+  localparam int unsigned DATAPATH_LAG = OP_WRITE_LAG - 1;
+
   // Register offsets
   localparam logic [11:0] FA_ID = 12'h000;
   localparam logic [11:0] FA_CTRL = 12'h004;
