@@ -1743,7 +1743,8 @@ exactly once. History bits at and above ``H`` read as zero.
 Match recovery, with ``TAKE_ANY`` clear, drops a frame whose ``delta`` is 0 as
 a duplicate (discarded), and passes every other frame, setting ``REC_SEQ`` to
 its number and counting out of order unless ``delta`` is 1. Match recovery
-keeps no history and counts no rogue or lost frames.
+leaves ``HISTORY_BITS`` and ``FILL`` as they are, apart from the ``TAKE_ANY``
+case above, and counts no rogue or lost frames.
 
 A frame without an R-TAG in recover mode counts in the tagless counter only.
 It passes if ``TAKE_NO_SEQ`` is set and is dropped otherwise. It changes no
@@ -1765,7 +1766,8 @@ any load. A tick that comes while a sweep runs is not taken, and sets
 ``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``. That must never happen with a
 legal ``TICK_CYCLES``.
 
-A visit changes only streams in recover mode. In that order it does:
+A visit changes only streams in recover mode. The latent steps run whether
+``TAKE_ANY`` is set or not. In that order it does:
 
 #. Recovery timeout. With ``TAKE_ANY`` clear, a ``REMAINING`` of zero performs
    a SequenceRecoveryReset and counts a reset, and any other value is
@@ -1841,7 +1843,9 @@ does, in this order:
 - ``GEN_SEQ`` becomes 0 when ``N`` is in generate mode and ``O`` was not.
 
 A write into off or generate mode therefore resets nothing of the recovery
-state. A LatentErrorReset never changes ``LATENT_ERROR``. Only frames passed
+state. The LatentErrorReset of a write takes ``V`` with the new ``PATHS``.
+Clear counters reloads both latent countdowns from the stored configuration
+in every mode, also with ``LATENT_EN`` clear. A LatentErrorReset never changes ``LATENT_ERROR``. Only frames passed
 by the recovery algorithm (``RSN_PASSED``) load ``REMAINING``.
 
 Counters and ``LATENT_ERROR`` are kept by a configuration write.
