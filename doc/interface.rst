@@ -1761,10 +1761,16 @@ initialisation walk has ended. It gives a tick every ``TICK_CYCLES`` cycles,
 the first ``TICK_CYCLES`` cycles after the count starts. A write of
 ``TICK_CYCLES`` or of ``CTRL`` restarts the count from zero. At each tick the
 sweep visits every stream once, in increasing handle order. A sweep ends when
-the write-back of its last visit is done, within 4,096 cycles of its tick at
-any load. A tick that comes while a sweep runs is not taken, and sets
-``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``. That must never happen with a
-legal ``TICK_CYCLES``.
+the write-back of its last visit is done. A tick that comes while a sweep
+runs is not taken, and sets ``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``.
+
+The sweep ends within 4,096 cycles of its tick, so an overrun never happens
+with a legal ``TICK_CYCLES``, while no channel brings more than one request
+per 358 cycles. That is the rate of back-to-back 64-byte frames at 1 Gb/s, so
+it holds for every frame that a port can receive. Requests faster than that
+are never lost, because the handshake holds them, but with every channel
+requesting in every cycle that its ready is high the sweep gets one issue in
+ten and can take over 5,000 cycles.
 
 A visit changes only streams in recover mode. The latent steps run whether
 ``TAKE_ANY`` is set or not. In that order it does:
@@ -1951,13 +1957,25 @@ its handle, writes them back in cycle ``OP_WRITE_LAG`` (7), and its answer is
 on the channel's response port in cycle ``OP_ANSWER_LAG`` (8).
 
 An arbiter issues at most one operation every second cycle, because the RAMs
-have one port and every operation needs a read and a write. It chooses among
-the eight channels (sources 0 to ``PORTS`` - 1), the command port (source
-``PORTS``) and the sweep (source ``PORTS`` + 1) by round robin: the search
-starts after the last source granted. A source is skipped while an operation
-on its stream is in flight, from its issue to its write-back, so there is no
-bypass and the next operation on a stream issues at the earliest in cycle 8.
-Operations on different streams issue back to back, two cycles apart.
+have one port and every operation needs a read and a write. Issue cycles are
+the even cycles counted from the end of the initialisation walk. The sources
+are the channels (0 to ``PORTS`` - 1), the command port (``PORTS``) and the
+sweep (``PORTS`` + 1). In an issue cycle the arbiter looks at the first source
+with an operation waiting, in source order after the last source granted
+(after reset the search starts at channel 0). If no operation on that
+source's stream is in flight, that is issued and not yet past its write-back
+in cycle 7, the operation issues. Otherwise nothing issues in that cycle and
+the turn stays with that source. There is no bypass, so the next operation on
+a stream issues at the earliest in cycle 8. Operations on different streams
+issue two cycles apart unless the source whose turn it is waits for its
+stream.
+
+The turn is held, not passed, because a source that is skipped while its
+stream is busy can be overtaken for ever by another source on the same stream
+that comes earlier in the search order. With the turn held, every waiting
+source issues within 8 x (``PORTS`` + 1) + 7 cycles of the first cycle in
+which it waits (79 cycles at ``PORTS`` 8), since each source ahead of it
+issues at most once, at most 8 cycles after the one before.
 
 What is seen of the order:
 
@@ -1989,8 +2007,12 @@ Budgets
        one stream, the sweep and a command running
      - at most 96 cycles, and no ``o_req_ready`` low for more than 96 cycles
    * - sustained rate
-     - every channel at 1 Gb/s indefinitely (one request per 44.8 cycles
-       for the eight together), with no request lost
+     - every channel at 1 Gb/s indefinitely (one request per 358 cycles on
+       each channel, one per 44.8 cycles for the eight together), with no
+       request lost
+   * - wait of a source from its first waiting cycle to its issue
+     - at most 8 x (``PORTS`` + 1) + 7 cycles (79 at ``PORTS`` 8) at any
+       load, so an answer comes at most 88 cycles after its acceptance
    * - sweep
      - every stream visited within 4,096 cycles of the tick, at full load
    * - initialisation walk
