@@ -1493,7 +1493,9 @@ Requests and answers
 
 Each channel holds at most one request. ``o_req_ready`` is high while the
 channel is empty, and a request is accepted in a cycle in which
-``i_req_valid`` and ``o_req_ready`` are both high. ``o_req_ready`` is low from
+``i_req_valid`` and ``o_req_ready`` are both high. Once it raises
+``i_req_valid``, the requester keeps it high and the request fields steady
+until the request is accepted. ``o_req_ready`` is low from
 the next cycle until the request's operation has issued, and high again in
 the cycle after the issue. Every accepted request gets exactly one answer on
 its own channel's response port, in request order, unless a reset comes
