@@ -11,3 +11,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sag_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sag_pkg.sv" -match "*'ns'*"
 // A RAM narrower than its macro leaves the upper read bits unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sag_ram_sp.sv" -match "*'rd'*"
+// The FRER package also holds constants of the other FRER units
+lint_off -rule UNUSEDPARAM -file "*rtl/sag_frer_pkg.sv"
