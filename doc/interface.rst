@@ -1759,9 +1759,14 @@ Ticks and the sweep
 -------------------
 
 The tick prescaler counts clock cycles while ``CTRL.TICK_EN`` is set and the
-initialisation walk has ended. It gives a tick every ``TICK_CYCLES`` cycles,
-the first ``TICK_CYCLES`` cycles after the count starts. A write of
-``TICK_CYCLES`` or of ``CTRL`` restarts the count from zero. At each tick the
+initialisation walk has ended. The count starts in the first cycle in which
+both hold, and again in the access cycle of every accepted write of
+``TICK_CYCLES`` or ``CTRL``, even one that keeps the value. A sweep starts
+``TICK_CYCLES`` cycles after the count starts and every ``TICK_CYCLES``
+cycles after that, so a write whose setup phase is in cycle S gives its first
+tick in cycle S + 1 + ``TICK_CYCLES``. Clearing ``TICK_EN`` stops further
+ticks and lets a running sweep end. A tick in the cycle of the last visit's
+write-back is taken. At each tick the
 sweep visits every stream once, in increasing handle order. A sweep ends when
 the write-back of its last visit is done. A tick that comes while a sweep
 runs is not taken, and sets ``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``.
@@ -1944,7 +1949,15 @@ nothing else and writes its code to ``APB_ERR``.
      - 0x0
      - read-back words of the read command
 
-A set of an ``IRQ_STATUS`` bit by the unit in the same cycle as a write of 1
+The staging words and ``CMD`` keep only their defined fields, and the other
+bits read as zero. Reserved state bits read as zero in ``RB4``. When several
+refusals apply to one access, the first of ``STRB``, ``ADDR``, ``BUSY``,
+``OPCODE`` and ``RANGE`` is given. A refused read also writes ``APB_ERR``, and
+an accepted access leaves it unchanged. A ``CMD`` write is refused as ``BUSY``
+up to and including the write-back cycle of the running command, and accepted
+from the next cycle on.
+
+A set of an ``IRQ_STATUS`` bit by the unit in the setup cycle of a write of 1
 to it leaves the bit set. ``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` one
 cycle later. Refusal codes: 1 ``BUSY``, 2 ``OPCODE``, 3 ``RANGE``, 4
 ``STRB``, 5 ``ADDR``.
