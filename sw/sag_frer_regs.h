@@ -1,0 +1,153 @@
+/* Saguenay FRER register map */
+
+#ifndef SAG_FRER_REGS_H
+#define SAG_FRER_REGS_H
+
+/* Sizes */
+#define FRER_PORTS_MAX 8u
+#define FRER_STREAMS_MAX 256u
+#define FRER_HISTORY_MIN 2u
+#define FRER_HISTORY_MAX 32u
+#define FRER_PATHS_MIN 2u
+#define FRER_CFG_WORDS 4u
+#define FRER_STATE_WORDS 5u
+#define FRER_COUNTERS 8u
+#define FRER_RB_WORDS 17u
+
+/* Register offsets */
+#define FRER_ID 0x000u
+#define FRER_CTRL 0x004u
+#define FRER_STATUS 0x008u
+#define FRER_TICK_CYCLES 0x00Cu
+#define FRER_CMD 0x010u
+#define FRER_APB_ERR 0x014u
+#define FRER_IRQ_STATUS 0x018u
+#define FRER_IRQ_ENABLE 0x01Cu
+#define FRER_UNCONF_COUNT 0x020u
+#define FRER_LATENT_STREAM 0x024u
+#define FRER_CFG(k) (0x040u + 4u * (k))
+#define FRER_RB(k) (0x080u + 4u * (k))
+
+/* Reset values */
+#define FRER_ID_VALUE 0x46520100u
+#define FRER_CTRL_RESET 0x00000001u
+#define FRER_TICK_CYCLES_RESET 533333u
+
+/* CTRL */
+#define FRER_CTRL_TICK_EN (1u << 0)
+
+/* STATUS */
+#define FRER_STATUS_INIT_DONE (1u << 0)
+#define FRER_STATUS_CMD_BUSY (1u << 1)
+#define FRER_STATUS_SWEEP_BUSY (1u << 2)
+#define FRER_STATUS_OVERRUN (1u << 3)
+
+/* TICK_CYCLES */
+#define FRER_TICK_CYCLES_MIN 4096u
+
+/* CMD */
+#define FRER_CMD_OP_SHIFT 0u
+#define FRER_CMD_OP_MASK (0x7u << FRER_CMD_OP_SHIFT)
+#define FRER_CMD_HANDLE_SHIFT 8u
+#define FRER_CMD_HANDLE_MASK (0xFFu << FRER_CMD_HANDLE_SHIFT)
+#define FRER_CMD_WORD(op, handle)                                    \
+  ((((unsigned)(op) << FRER_CMD_OP_SHIFT) & FRER_CMD_OP_MASK) |      \
+   (((unsigned)(handle) << FRER_CMD_HANDLE_SHIFT) & FRER_CMD_HANDLE_MASK))
+
+/* Command opcodes */
+#define FRER_OP_WRITE_CFG 1u
+#define FRER_OP_RESET_GEN 2u
+#define FRER_OP_RESET_RCVY 3u
+#define FRER_OP_CLEAR_CNT 4u
+#define FRER_OP_READ 5u
+
+/* APB_ERR codes */
+#define FRER_ERR_NONE 0u
+#define FRER_ERR_BUSY 1u
+#define FRER_ERR_OPCODE 2u
+#define FRER_ERR_RANGE 3u
+#define FRER_ERR_STRB 4u
+#define FRER_ERR_ADDR 5u
+#define FRER_APB_ERR_MASK 0xFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define FRER_IRQ_CMD_DONE (1u << 0)
+#define FRER_IRQ_LATENT (1u << 1)
+#define FRER_IRQ_OVERRUN (1u << 2)
+#define FRER_IRQ_ALL 0x7u
+
+/* LATENT_STREAM */
+#define FRER_LATENT_STREAM_MASK 0xFFu
+
+/* CFG0, also RB0 */
+#define FRER_CFG0_MODE_SHIFT 0u
+#define FRER_CFG0_MODE_MASK (0x3u << FRER_CFG0_MODE_SHIFT)
+#define FRER_CFG0_ALG (1u << 2)
+#define FRER_CFG0_TAKE_NO_SEQ (1u << 3)
+#define FRER_CFG0_LATENT_EN (1u << 4)
+#define FRER_CFG0_HISTORY_SHIFT 8u
+#define FRER_CFG0_HISTORY_MASK (0x3Fu << FRER_CFG0_HISTORY_SHIFT)
+#define FRER_CFG0_PATHS_SHIFT 16u
+#define FRER_CFG0_PATHS_MASK (0xFu << FRER_CFG0_PATHS_SHIFT)
+
+/* Stream modes and recovery algorithms */
+#define FRER_MODE_OFF 0u
+#define FRER_MODE_GENERATE 1u
+#define FRER_MODE_RECOVER 2u
+#define FRER_ALG_VECTOR 0u
+#define FRER_ALG_MATCH 1u
+
+/* CFG1, also RB1 */
+#define FRER_CFG1_SPLIT_MASK_SHIFT 0u
+#define FRER_CFG1_SPLIT_MASK_MASK (0xFFu << FRER_CFG1_SPLIT_MASK_SHIFT)
+#define FRER_CFG1_TAG_MASK_SHIFT 8u
+#define FRER_CFG1_TAG_MASK_MASK (0xFFu << FRER_CFG1_TAG_MASK_SHIFT)
+#define FRER_CFG1_RESET_TICKS_SHIFT 16u
+#define FRER_CFG1_RESET_TICKS_MASK (0xFFFFu << FRER_CFG1_RESET_TICKS_SHIFT)
+
+/* CFG2, also RB2 */
+#define FRER_CFG2_LATENT_TEST_TICKS_SHIFT 0u
+#define FRER_CFG2_LATENT_TEST_TICKS_MASK (0xFFFFu << FRER_CFG2_LATENT_TEST_TICKS_SHIFT)
+#define FRER_CFG2_LATENT_RESET_TICKS_SHIFT 16u
+#define FRER_CFG2_LATENT_RESET_TICKS_MASK (0xFFFFu << FRER_CFG2_LATENT_RESET_TICKS_SHIFT)
+
+/* CFG3, also RB3, holds LATENT_DIFF whole */
+
+/* Stream state read back in RB4 to RB8 */
+#define FRER_RB_ST(k) (4u + (k))
+#define FRER_ST0_REC_SEQ_SHIFT 0u
+#define FRER_ST0_REC_SEQ_MASK (0xFFFFu << FRER_ST0_REC_SEQ_SHIFT)
+#define FRER_ST0_TAKE_ANY (1u << 16)
+#define FRER_ST0_LATENT_ERROR (1u << 17)
+#define FRER_ST0_FILL_SHIFT 24u
+#define FRER_ST0_FILL_MASK (0x3Fu << FRER_ST0_FILL_SHIFT)
+#define FRER_ST2_REMAINING_SHIFT 0u
+#define FRER_ST2_REMAINING_MASK (0xFFFFu << FRER_ST2_REMAINING_SHIFT)
+#define FRER_ST2_GEN_SEQ_SHIFT 16u
+#define FRER_ST2_GEN_SEQ_MASK (0xFFFFu << FRER_ST2_GEN_SEQ_SHIFT)
+#define FRER_ST4_TEST_COUNT_SHIFT 0u
+#define FRER_ST4_TEST_COUNT_MASK (0xFFFFu << FRER_ST4_TEST_COUNT_SHIFT)
+#define FRER_ST4_RESET_COUNT_SHIFT 16u
+#define FRER_ST4_RESET_COUNT_MASK (0xFFFFu << FRER_ST4_RESET_COUNT_SHIFT)
+
+/* Stream counters read back in RB9 to RB16 */
+#define FRER_RB_COUNTER(n) (9u + (n))
+#define FRER_CNT_PASSED 0u
+#define FRER_CNT_DISCARDED 1u
+#define FRER_CNT_OUT_OF_ORDER 2u
+#define FRER_CNT_ROGUE 3u
+#define FRER_CNT_LOST 4u
+#define FRER_CNT_TAGLESS 5u
+#define FRER_CNT_RESETS 6u
+#define FRER_CNT_LATENT_RESETS 7u
+
+/* Answer reasons of the response port */
+#define FRER_RSN_OFF 0u
+#define FRER_RSN_GENERATED 1u
+#define FRER_RSN_PASSED 2u
+#define FRER_RSN_TAGLESS_PASS 3u
+#define FRER_RSN_DUPLICATE 4u
+#define FRER_RSN_ROGUE 5u
+#define FRER_RSN_TAGLESS_DROP 6u
+
+#endif
