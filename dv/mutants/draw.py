@@ -10,11 +10,13 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FILE_LIST = os.path.join(ROOT, "rtl", "sag.f")
+FRER_FILE_LIST = os.path.join(ROOT, "rtl", "sag_frer.f")
 SEED = "saguenay-mutants-1"
 FIRST_DRAW = 30
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
 
-SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_exec_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv", "sag_top.sv"}
+SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_exec_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv", "sag_top.sv",
+              "sag_frer_pkg.sv", "sag_frer_top.sv"}
 
 # Unit of each file, in table order
 UNITS = [
@@ -124,6 +126,39 @@ TEST_RULES = {
         (r"", "random"),
     ],
 }
+
+# Units, testbenches and test rules of the FRER unit, used with --block frer
+FRER_UNITS = [
+    ("frer_regs", r"sag_frer_regs"),
+    ("frer_sweep", r"sag_frer_sweep"),
+    ("frer_arb", r"sag_frer_arb|sag_frer_pipe"),
+    ("frer_recover", r"sag_frer_recover|sag_frer_rcv_.*"),
+]
+FRER_BENCH = {
+    "frer_regs": ("frer_regs", "tb_frer_regs"),
+    "frer_sweep": ("frer_regs", "tb_frer_regs"),
+    "frer_arb": ("frer", "tb_frer_top"),
+    "frer_recover": ("frer_recover", "tb_frer_recover"),
+}
+FRER_TEST_RULES = {
+    "frer_regs": [
+        (r"irq", "irq"),
+        (r"cmd|busy|done", "commands"),
+        (r"", "random"),
+    ],
+    "frer_sweep": [
+        (r"overrun", "overrun"),
+        (r"tick|count", "tick_period"),
+        (r"", "sweep_order"),
+    ],
+    "frer_arb": [
+        (r"init|walk|rst", "frer_reset_midtraffic"),
+        (r"ready|grant|flight|phase", "frer_same_cycle"),
+        (r"", "frer_random"),
+    ],
+    "frer_recover": [(r"", "@first")],
+}
+
 
 # Name parts of control signals and of data values
 CONTROL_WORDS = {
@@ -561,13 +596,25 @@ def pick_test(cand):
     subject = cand["file"] + ":" + cand["old"]
     for pattern, test in TEST_RULES[cand["unit"]]:
         if re.search(pattern, subject):
-            return test
-    return TEST_RULES[cand["unit"]][-1][1]
+            break
+    else:
+        test = TEST_RULES[cand["unit"]][-1][1]
+    # A unit testbench with one general test names it first in its list
+    if test == "@first":
+        with open(tests_file(cand["unit"])) as handle:
+            test = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")][0]
+    return test
+
+
+def tests_file(unit):
+    directory = BENCH[unit][0]
+    if directory == "frer":
+        return os.path.join(ROOT, "dv", "frer", "tests.txt")
+    return os.path.join(ROOT, "dv", "unit", directory, "tests.txt")
 
 
 def known_tests(unit):
-    directory = BENCH[unit][0]
-    with open(os.path.join(ROOT, "dv", "unit", directory, "tests.txt")) as handle:
+    with open(tests_file(unit)) as handle:
         return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 
 
@@ -623,14 +670,25 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the one-line RTL faults of the mutant table")
     parser.add_argument("--add", type=int, metavar="N", help="append N new rows to the table")
     parser.add_argument("--print", action="store_true", help="print the first draw, write nothing")
+    parser.add_argument("--block", choices=["tas", "frer"], default="tas",
+                        help="draw from the lines of sag_top (tas) or of sag_frer_top (frer)")
     args = parser.parse_args()
+
+    # Point the draw at the FRER unit's files, units and testbenches
+    if args.block == "frer":
+        global FILE_LIST, UNITS, BENCH, TEST_RULES
+        FILE_LIST = FRER_FILE_LIST
+        UNITS = FRER_UNITS
+        BENCH = FRER_BENCH
+        TEST_RULES = FRER_TEST_RULES
 
     # Later draws append, with a seed of their own and no line drawn twice
     if args.add:
         rows = read_table()
         taken = {(row[3], row[6]) for row in rows}
         first_id = max(int(row[0][1:]) for row in rows) + 1
-        new_rows = draw(args.add, "%s-add-%d" % (SEED, first_id), taken, first_id)
+        seed = "%s-add-%d" % (SEED, first_id) if args.block == "tas" else "%s-frer-%d" % (SEED, first_id)
+        new_rows = draw(args.add, seed, taken, first_id)
         with open(TABLE, "a") as handle:
             for row in new_rows:
                 handle.write("\t".join(row) + "\n")

@@ -2,7 +2,8 @@
 # Run the mutant table
 #
 # Usage: run.sh [UNIT|ID ...]   (no argument runs every row)
-# JOBS rows run at once (default 4), each in its own copy under BUILD.
+# JOBS rows run at once (default the core count), each in its own copy under
+# BUILD, the longest first by the run times of DURATIONS.
 set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 TABLE=$ROOT/dv/mutants/mutants.tsv
@@ -10,7 +11,9 @@ BUILD=${BUILD:-$ROOT/build/mutants}
 SIM_RUN=${SIM_RUN:?SIM_RUN names the one-test command}
 SEED=${SEED:-1}
 TIMEOUT=${TIMEOUT:-900}
-JOBS=${JOBS:-4}
+JOBS=${JOBS:-$(nproc)}
+DURATIONS=${DURATIONS:-$ROOT/dv/tests/durations.txt}
+[ -f "$DURATIONS" ] || DURATIONS=/dev/null
 
 # The one-test command is given relative to the repository, the copy has no tools
 case "$SIM_RUN" in
@@ -30,11 +33,11 @@ wanted() {
   return 1
 }
 
-# Unit folder of a testbench top, as the test runner finds it
+# Folder of a testbench top, as the test runner finds it
 bench_dir() {
   local top=$1 dir
-  for dir in "$ROOT"/dv/unit/*/; do
-    [ -f "$dir$top.sv" ] && { basename "$dir"; return 0; }
+  for dir in "$ROOT"/dv/unit/*/ "$ROOT"/dv/frer/; do
+    [ -f "$dir$top.sv" ] && { echo "${dir#"$ROOT"/}"; return 0; }
   done
   return 1
 }
@@ -104,9 +107,11 @@ PY
   }
 
   # Run the row's test inside the copy
-  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "dv/unit/$dir/files.f" "$top" "$name" "$SEED" "$work/sim") \
+  local start=$SECONDS
+  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "${dir}files.f" "$top" "$name" "$SEED" "$work/sim") \
     > "$log" 2>&1
   rc=$?
+  echo "$((SECONDS - start)) mutant $id" >> "$BUILD/seconds.txt"
   verdict=$(verdict_of "$rc" "$log")
   if [ "$verdict" = SURVIVED ] && [ -n "$waiver" ]; then
     verdict="WAIVED ($waiver)"
@@ -118,20 +123,36 @@ SELECT=("$@")
 mkdir -p "$BUILD"
 echo "mutants: table $TABLE, $JOBS rows at a time, seed $SEED"
 
-# Start the rows, at most JOBS at once
+# Keep the rows in table order for the report
 ids=()
-while IFS=$'\t' read -r id unit class file line op old new test waiver; do
+while IFS=$'\t' read -r id unit rest; do
   [ "$id" = id ] && continue
   [ -n "$id" ] || continue
   wanted "$id" "$unit" || continue
   ids+=("$id")
+done < "$TABLE"
+
+# Order the rows longest first. A row with no recorded time goes first.
+awk -F '\t' 'FILENAME == ARGV[1] {
+       split($0, field, " ")
+       if (field[1] ~ /^[0-9]+$/ && field[2] == "mutant") known[field[3]] = field[1]
+       next
+     }
+     $1 != "id" && $1 != "" {print ((($1) in known) ? known[$1] : 999999) "\t" $0}' \
+  "$DURATIONS" "$TABLE" | sort -s -t $'\t' -k1,1nr | cut -f 2- > "$BUILD/rows.sorted"
+
+# Start the rows, at most JOBS at once
+: > "$BUILD/seconds.txt"
+while IFS=$'\t' read -r id unit class file line op old new test waiver; do
+  wanted "$id" "$unit" || continue
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
     wait -n
   done
   echo "mutants: start $id ($unit, $test)"
   run_row "$id" "$unit" "$class" "$file" "$line" "$op" "$old" "$new" "$test" "${waiver:-}" &
-done < "$TABLE"
+done < "$BUILD/rows.sorted"
 wait
+sort -k1,1nr "$BUILD/seconds.txt" -o "$BUILD/seconds.txt"
 
 # Report in table order
 killed=0
