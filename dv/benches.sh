@@ -9,3 +9,5 @@ for dir in dv/unit/*/; do
   echo "$unit ${dir}files.f $(basename "$tb" .sv) ${dir}tests.txt"
 done
 echo "top dv/tb/files.f tb_top dv/tests/tests.txt"
+[ -f dv/frer/tests.txt ] && echo "frer dv/frer/files.f tb_frer_top dv/frer/tests.txt"
+exit 0
