@@ -1495,7 +1495,12 @@ Each channel holds at most one request. ``o_req_ready`` is high while the
 channel is empty, and a request is accepted in a cycle in which
 ``i_req_valid`` and ``o_req_ready`` are both high. Once it raises
 ``i_req_valid``, the requester keeps it high and the request fields steady
-until the request is accepted. ``o_req_ready`` is low from
+until the request is accepted. To recognise the answers that a reset of the unit
+has lost, the requester numbers its requests with consecutive tags, keeps
+counting across the reset, pairs each answer with the outstanding request
+whose tag it echoes, and drops every older outstanding request as lost. Fewer
+than 256 requests may be outstanding on one channel, counted from the oldest
+unanswered one, so that no tag is in use twice. ``o_req_ready`` is low from
 the next cycle until the request's operation has issued, and high again in
 the cycle after the issue. Every accepted request gets exactly one answer on
 its own channel's response port, in request order, unless a reset comes
