@@ -42,8 +42,12 @@ module sag_cycle_timer
     input  logic [PORTS-1:0] i_port_ready,
     output logic             o_resync,
     output logic             o_lookup,
-    output logic             o_jump,
-    output logic [POS_W-1:0] o_jump_pos,
+    input  logic             i_reseek,
+
+    // Time samples on their way to the outputs
+    output ptp_t o_probe_time,
+    output logic o_probe_valid,
+    output logic o_jump_next,
 
     // Start of the current hypercycle as a full time
     output ptp_t o_cycle_start,
@@ -286,7 +290,7 @@ module sag_cycle_timer
   logic          base_pend_r;
 
   assign all_ready = &i_port_ready;
-  assign trigger   = step4_r || rise4_r || base_pend_r;
+  assign trigger   = step4_r || rise4_r || base_pend_r || i_reseek;
   assign snap      = (rs_r == RS_WAIT) && (rs_cnt_r == '0) && valid6_r && !trigger;
 
   always_ff @(posedge i_clk) begin
@@ -326,22 +330,20 @@ module sag_cycle_timer
     end
   end
 
-  // Mark the step sample when its position leaves the reduction
+  // Mark the step sample one stage before its position leaves the reduction
   logic step5_r;
-  logic step6_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step5_r <= 1'b0;
-      step6_r <= 1'b0;
     end else begin
       step5_r <= step4_r;
-      step6_r <= step5_r;
     end
   end
 
-  assign o_jump     = step6_r;
-  assign o_jump_pos = pa6_r[POS_W-1:0];
+  assign o_jump_next   = step5_r;
+  assign o_probe_time  = '{sec: sec_dl_r[1], ns: ns_dl_r[1]};
+  assign o_probe_valid = valid3_r;
 
   // Track the position two output cycles ahead
   logic [POS_W-1:0] pt_r;

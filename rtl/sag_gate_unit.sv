@@ -76,8 +76,10 @@ module sag_gate_unit
   logic [     15:0] trav;
   logic [PORTS-1:0] port_ready;
   logic             resync;
-  logic             jump;
-  logic [POS_W-1:0] jump_pos;
+  logic             reseek;
+  ptp_t             probe_time;
+  logic             probe_valid;
+  logic             jump_next;
 
   sag_cycle_timer #(
       .PORTS(PORTS)
@@ -108,8 +110,10 @@ module sag_gate_unit
       .i_port_ready    (port_ready),
       .o_resync        (resync),
       .o_lookup        (lookup),
-      .o_jump          (jump),
-      .o_jump_pos      (jump_pos),
+      .i_reseek        (reseek),
+      .o_probe_time    (probe_time),
+      .o_probe_valid   (probe_valid),
+      .o_jump_next     (jump_next),
       .o_cycle_start   (cycle_start),
       .o_cycle_start_ok(cycle_start_ok),
       .o_cur_slot      (o_cur_slot),
@@ -156,10 +160,10 @@ module sag_gate_unit
       .i_next_exact    (next_exact),
       .i_resync        (resync),
       .i_lookup        (lookup),
-      .i_seek          (seek),
-      .i_seek_pos      (seek_pos),
-      .i_jump          (jump),
-      .i_jump_pos      (jump_pos),
+      .i_jump_next     (jump_next),
+      .i_probe_time    (probe_time),
+      .i_probe_valid   (probe_valid),
+      .o_reseek        (reseek),
       .o_fetch_new     (fetch_new),
       .o_fetch_stop    (fetch_stop),
       .o_lead_from     (lead_from),

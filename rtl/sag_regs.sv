@@ -98,6 +98,7 @@ module sag_regs
   localparam int unsigned RB_WORDS = 8;
   localparam logic [6:0] W_COMMIT = A_COMMIT[8:2];
   localparam logic [6:0] W_RB_ADDR = A_RB_ADDR[8:2];
+  localparam logic [6:0] W_BASE_NS = A_BASE_NS[8:2];
 
   apb_state_e                      state_r;
   apb_state_e                      state_nxt;
@@ -119,6 +120,7 @@ module sag_regs
   logic                            cancel_ok;
   logic                            cancel_fail;
   logic                            rb_write;
+  logic                            base_write;
   logic                            rb_known;
   logic                            rb_go;
   logic                            result_accept;
@@ -209,6 +211,7 @@ module sag_regs
   // Classify the transfer and pick a refusal reason
   assign commit_write = i_pwrite && reg_hit && (word == W_COMMIT);
   assign rb_write     = i_pwrite && reg_hit && (word == W_RB_ADDR);
+  assign base_write   = i_pwrite && reg_hit && (word == W_BASE_NS);
 
   always_comb begin
     err = ERR_NONE;
@@ -227,6 +230,9 @@ module sag_regs
     end else if (commit_write && i_pwdata[1:0] != MODE_CANCEL && i_pending) begin
       err = ERR_PENDING;
     end else if (rb_write && i_pwdata[31:28] <= RB_RECORD && busy) begin
+      err = ERR_BUSY;
+    end else if (base_write && (busy || i_pending)) begin
+      // Keep the base that the change time was reduced with until the switch
       err = ERR_BUSY;
     end
   end

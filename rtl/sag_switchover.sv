@@ -20,18 +20,18 @@ module sag_switchover
     input logic [     29:0]      i_base_ns,
 
     // Time from the cycle timer
-    input ptp_t             i_cycle_start,
-    input logic             i_cycle_start_ok,
-    input logic             i_next_track,
-    input logic [POS_W-1:0] i_next_pos,
-    input logic             i_next_bnd,
-    input logic             i_next_exact,
-    input logic             i_resync,
-    input logic             i_lookup,
-    input logic             i_seek,
-    input logic [POS_W-1:0] i_seek_pos,
-    input logic             i_jump,
-    input logic [POS_W-1:0] i_jump_pos,
+    input  ptp_t             i_cycle_start,
+    input  logic             i_cycle_start_ok,
+    input  logic             i_next_track,
+    input  logic [POS_W-1:0] i_next_pos,
+    input  logic             i_next_bnd,
+    input  logic             i_next_exact,
+    input  logic             i_resync,
+    input  logic             i_lookup,
+    input  logic             i_jump_next,
+    input  ptp_t             i_probe_time,
+    input  logic             i_probe_valid,
+    output logic             o_reseek,
 
     // Port executor control
     output logic             o_fetch_new,
@@ -54,9 +54,9 @@ module sag_switchover
 
   localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
   localparam logic [29:0] CYCLE30 = 30'd8_000_000;
-  localparam logic [POS_W-1:0] HALF_CYCLE = 23'd4_000_000;
-  localparam logic [POS_W-1:0] SEEK_GUARD = 23'd7_997_952;
   localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
+  // Steady cycles of the hypercycle start before a step may decide
+  localparam logic [3:0] SETTLE_CYCLES = 4'd9;
 
   // Latch the request
   logic                  pend_r;
@@ -146,20 +146,26 @@ module sag_switchover
     end
   end
 
-  // Compare the start of the current hypercycle with A and B. An A before time zero wraps, so
-  // it counts as passed. The decision lies far from a boundary, so the start may lag a wrap.
+  // Compare the start of the current hypercycle with A, B and the start D of the hypercycle
+  // that ends at the pending boundary. An A before time zero wraps, so it counts as passed.
+  // The decision lies far from a boundary, so the start may lag a wrap.
+  ptp_t       start_d_r;
   logic [4:0] cmp_a_r;
   logic [4:0] cmp_b_r;
+  logic [4:0] cmp_d_r;
   logic       ge_a_r;
   logic       ge_b_r;
+  logic       ge_d_r;
   logic [1:0] ge_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmp_a_r <= '0;
       cmp_b_r <= '0;
+      cmp_d_r <= '0;
       ge_a_r  <= 1'b0;
       ge_b_r  <= 1'b0;
+      ge_d_r  <= 1'b0;
       ge_ok_r <= '0;
     end else begin
       ge_ok_r <= {ge_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
@@ -177,35 +183,141 @@ module sag_switchover
         i_cycle_start.sec[23:0] == bsec_lo_r,
         i_cycle_start.ns >= bns_r
       };
+      cmp_d_r <= {
+        i_cycle_start.sec[47:24] > start_d_r.sec[47:24],
+        i_cycle_start.sec[47:24] == start_d_r.sec[47:24],
+        i_cycle_start.sec[23:0] > start_d_r.sec[23:0],
+        i_cycle_start.sec[23:0] == start_d_r.sec[23:0],
+        i_cycle_start.ns >= start_d_r.ns
+      };
       ge_a_r <= cmp_a_r[4] || (cmp_a_r[3] && (cmp_a_r[2] || (cmp_a_r[1] && cmp_a_r[0])));
       ge_b_r <= cmp_b_r[4] || (cmp_b_r[3] && (cmp_b_r[2] || (cmp_b_r[1] && cmp_b_r[0])));
+      ge_d_r <= cmp_d_r[4] || (cmp_d_r[3] && (cmp_d_r[2] || (cmp_d_r[1] && cmp_d_r[0])));
     end
+  end
+
+  // Track how long the hypercycle start has been steady
+  //
+  // Keep the last compare with D made on a steady start, because the boundary swap falls in the
+  // cycles after a wrap, while the start is being updated.
+  logic [3:0] settle_r;
+  logic       settled;
+  logic       past_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+      past_d_r <= 1'b0;
+    end else begin
+      if (!i_cycle_start_ok) begin
+        settle_r <= '0;
+      end else if (settle_r != SETTLE_CYCLES) begin
+        settle_r <= settle_r + 4'd1;
+      end
+      if (ge_ok_r[1] && i_cycle_start_ok) begin
+        past_d_r <= ge_d_r;
+      end
+    end
+  end
+
+  assign settled = settle_r == SETTLE_CYCLES;
+
+  // Follow D until the decision, then freeze it
+  //
+  // D is the later of the current hypercycle start and A, so B_D = D + 8 ms is the boundary at
+  // which the pending commit switches.
+  logic        dec_any;
+  logic [30:0] bd_sum_r;
+  logic [23:0] bd_lo_r;
+  logic [24:0] bd_lo_inc_r;
+  logic [23:0] bd_hi_r;
+  logic [23:0] bd_hi_inc_r;
+  ptp_t        bd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!dec_r && ge_ok_r[1] && i_cycle_start_ok) begin
+      if (ge_a_r) begin
+        start_d_r <= i_cycle_start;
+      end else begin
+        start_d_r <= '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
+      end
+    end
+  end
+
+  // Add one hypercycle to D in two stages
+  always_ff @(posedge i_clk) begin
+    logic [30:0] bd_less;
+    logic        bd_carry;
+    bd_sum_r    <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
+    bd_lo_r     <= start_d_r.sec[23:0];
+    bd_lo_inc_r <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
+    bd_hi_r     <= start_d_r.sec[47:24];
+    bd_hi_inc_r <= start_d_r.sec[47:24] + 24'd1;
+    bd_less  = bd_sum_r - {1'b0, NS_SEC};
+    bd_carry = !bd_less[30];
+    bd_r.ns <= bd_carry ? bd_less[29:0] : bd_sum_r[29:0];
+    bd_r.sec[23:0] <= bd_carry ? bd_lo_inc_r[23:0] : bd_lo_r;
+    bd_r.sec[47:24] <= (bd_carry && bd_lo_inc_r[24]) ? bd_hi_inc_r : bd_hi_r;
+  end
+
+  // Compare every valid time sample with B_D
+  //
+  // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
+  logic [4:0] cmp_t_r;
+  logic       probe_ok_r;
+  logic       due_next_r;
+  logic       due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_ok_r <= 1'b0;
+      due_next_r <= 1'b0;
+      due_r      <= 1'b0;
+    end else begin
+      probe_ok_r <= i_probe_valid;
+      due_next_r <= probe_ok_r
+          && (cmp_t_r[4] || (cmp_t_r[3] && (cmp_t_r[2] || (cmp_t_r[1] && cmp_t_r[0]))));
+      due_r <= due_next_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cmp_t_r <= {
+      i_probe_time.sec[47:24] > bd_r.sec[47:24],
+      i_probe_time.sec[47:24] == bd_r.sec[47:24],
+      i_probe_time.sec[23:0] > bd_r.sec[23:0],
+      i_probe_time.sec[23:0] == bd_r.sec[23:0],
+      i_probe_time.ns > bd_r.ns
+    };
   end
 
   // Decide and swap for the next output cycle
   logic in_window;
   logic win_prev_r;
   logic decide;
+  logic carry;
   logic bnd_swap;
-  logic jump_swap;
-  logic force_swap;
   logic swap;
   logic cancel;
 
   // Decide only in the first window cycle, so a commit accepted after the decision point
-  // waits for the next hypercycle. Swap at the boundary while the position is exact, which
-  // holds after a step until the step itself reaches the position. A step that carries the
-  // time into the first half swaps in the last exact cycle before it, which holds the
-  // boundary. Any other boundary that passed during a resynchronization, or that lies close
-  // ahead of its lookup, swaps at the seek, before the lookup reads the lists.
+  // waits for the next hypercycle. A forward step from before the decision point that lands
+  // past B_D decides in the cycle before the last one ahead of the step, so that the swap
+  // can follow in that last cycle.
   assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
   assign cancel = i_sw_cancel && pend_r && !dec_r;
   assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
       && ge_ok_r[1] && i_cycle_start_ok && ge_a_r;
-  assign bnd_swap = i_next_bnd && i_next_exact && !i_lookup;
-  assign jump_swap = i_jump && i_next_exact && (i_jump_pos < HALF_CYCLE);
-  assign force_swap = i_seek && ((i_seek_pos < HALF_CYCLE) || (i_seek_pos >= SEEK_GUARD));
-  assign swap = dec_r && (bnd_swap || jump_swap || force_swap);
+  assign carry      = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && due_next_r
+      && settled && ge_ok_r[1] && (!ge_a_r || (i_next_pos < thr_r));
+  assign dec_any = decide || carry;
+
+  // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
+  // executors move to entry 0 of the new lists. Elsewhere due_r finds the cycle from the time
+  // samples, the outputs keep their state and the lookup reads the new lists. A swap inside a
+  // lookup, or outside any resynchronization, starts a new one.
+  assign bnd_swap = i_next_bnd && i_next_exact && !i_lookup && past_d_r;
+  assign swap = dec_r && (bnd_swap || due_r);
 
   // Arm the request ARM_CYCLES after it, once the change time is reduced and every executor
   // holds the new entries and the lead of its new list
@@ -217,8 +329,10 @@ module sag_switchover
       late_r     <= 1'b0;
       arm_cnt_r  <= '0;
       win_prev_r <= 1'b0;
+      o_reseek   <= 1'b0;
     end else begin
       win_prev_r <= in_window;
+      o_reseek   <= swap && !bnd_swap && (i_lookup || !i_resync);
       if (i_sw_ready) begin
         pend_r    <= 1'b1;
         arm_cnt_r <= CNT_W'(1);
@@ -235,7 +349,7 @@ module sag_switchover
       end
       if (swap) begin
         dec_r <= 1'b0;
-      end else if (decide) begin
+      end else if (dec_any) begin
         dec_r  <= 1'b1;
         late_r <= ge_b_r;
       end
@@ -246,7 +360,10 @@ module sag_switchover
   assign o_fetch_new    = pend_r && (arm_cnt_r == CNT_W'(1));
   assign o_fetch_stop   = cancel;
   assign o_lead_from    = thr_r;
-  assign o_next_decided = decide || (dec_r && !swap);
+
+  // Apply the lead and the cap only in the hypercycle that ends at B_D, because after a large
+  // backward step the current hypercycle ends earlier
+  assign o_next_decided = dec_any || (dec_r && !swap && past_d_r);
   assign o_next_swap    = swap;
 
   // A swap away from the boundary leaves the outputs to the lookup
@@ -263,7 +380,7 @@ module sag_switchover
       o_act_late  <= '0;
       o_act_sched <= '0;
     end else begin
-      o_decided <= o_next_decided;
+      o_decided <= dec_any || (dec_r && !swap);
       o_swap    <= swap;
       o_late    <= swap && late_r;
       if (swap) begin
@@ -276,6 +393,17 @@ module sag_switchover
   end
 
 `ifndef SYNTHESIS
+  // Validity of the sample that due_r compares
+  logic [1:0] probe_ok_dly_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_ok_dly_r <= '0;
+    end else begin
+      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
+    end
+  end
+
   // No new request while one is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_ready |-> !pend_r);
 
@@ -285,11 +413,23 @@ module sag_switchover
   // One swap per decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap |=> !o_swap);
 
-  // Swaps away from the boundary only in a resynchronization
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_next_quiet |-> i_resync);
+  // On valid time, never swap before the cycle that holds the boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap && probe_ok_dly_r[1] |-> due_r);
+
+  // The boundary stays put from the decision to the swap
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r && $past(
+      dec_r, 3
+  ) |-> $stable(
+      bd_r
+  ));
+
+  // A swap away from the boundary outside a resynchronization, or inside its lookup, restarts it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_next_quiet && (i_lookup || !i_resync) |=> o_reseek);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reseek |-> $past(o_next_quiet));
 
   // Decision only when armed
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> pend_r && armed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_any |-> pend_r && armed_r);
 `endif
 
 endmodule

@@ -171,7 +171,8 @@ module sag_validator
     config_bad = (i_ccfg.hold_advance < 16'(MIN_HOLD_ADVANCE))
               || (i_ccfg.switch_margin < POS_W'(MIN_SWITCH_MARGIN))
               || (i_ccfg.switch_margin > POS_W'(MAX_SWITCH_MARGIN))
-              || (i_ccfg.start_guard < 11'(MIN_START_GUARD));
+              || (i_ccfg.start_guard < 11'(MIN_START_GUARD))
+              || (POS_W'(i_ccfg.hold_advance) >= i_ccfg.switch_margin);
     for (int p = 0; p < int'(PORTS); p++) begin
       if (i_ccfg.port_enable[p]
           && ((i_ccfg.port_cfg[p].sched & ~i_ccfg.port_cfg[p].express) != 8'd0)) begin
