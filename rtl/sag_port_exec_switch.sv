@@ -94,10 +94,12 @@ module sag_port_exec_switch
     end
   end
 
-  // Walk the new list back from its last entry to the entry holding the decision threshold
+  // Walk the new list back over the hold run that reaches its end
   //
-  // The walk reads on every other cycle only, so a read-back of the shadow list still gets a
-  // free cycle within its wait limit.
+  // Only that run leads into entry 0, because the earlier hold requests of the list belong to
+  // windows of the hypercycle before the switch, which runs on the old list. The walk reads on
+  // every other cycle only, so a read-back of the shadow list still gets a free cycle within
+  // its wait limit.
   logic                  wk_busy_r;
   logic                  wk_phase_r;
   logic [GCL_ADDR_W-1:0] wk_idx_r;
@@ -108,8 +110,21 @@ module sag_port_exec_switch
   logic                  lead_done_r;
   logic [     POS_W-1:0] lead_pos_r;
   logic                  wk_en;
+  logic                  head_hold;
+  logic [     POS_W-1:0] wk_from;
+  logic                  wk_asks;
+  logic                  wk_whole;
 
-  assign wk_en = wk_busy_r && !wk_phase_r;
+  assign wk_en     = wk_busy_r && !wk_phase_r;
+  assign head_hold = ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns == '0);
+
+  // Find where the entry read asks for hold, and whether it asks from its start to its end
+  always_comb begin
+    wk_from  = (i_new_data.hold || i_new_data.rise_ns < i_new_data.start_ns) ?
+        i_new_data.start_ns : i_new_data.rise_ns;
+    wk_asks = (i_new_data.hold || i_new_data.rise) && {1'b0, wk_from} < wk_end_r;
+    wk_whole = wk_asks && wk_from == i_new_data.start_ns;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,27 +139,26 @@ module sag_port_exec_switch
       lead_any_r  <= 1'b0;
       lead_done_r <= 1'b0;
     end else if (nf_cnt_r == 3'd4) begin
+      // Skip the walk when the new list releases hold at its start
       lead_done_r <= 1'b0;
-      wk_busy_r <= 1'b1;
-      wk_phase_r <= 1'b0;
-      wk_idx_r <= 8'(ncount_r - GCL_CNT_W'(1));
-      wk_end_r <= EX_CYCLE;
+      wk_busy_r   <= head_hold;
+      wk_fin_r    <= !head_hold;
+      wk_phase_r  <= 1'b0;
+      wk_idx_r    <= 8'(ncount_r - GCL_CNT_W'(1));
+      wk_end_r    <= EX_CYCLE;
     end else if (wk_fin_r) begin
       wk_fin_r    <= 1'b0;
       lead_done_r <= 1'b1;
     end else if (wk_busy_r) begin
       wk_phase_r <= !wk_phase_r;
       if (wk_phase_r) begin
-        logic [POS_W-1:0] from;
-        from = (i_new_data.hold || i_new_data.rise_ns < i_new_data.start_ns) ?
-            i_new_data.start_ns : i_new_data.rise_ns;
-
-        // Keep the earliest hold request, each entry read lies before the last
-        if ((i_new_data.hold || i_new_data.rise) && {1'b0, from} < wk_end_r) begin
-          lead_r     <= from;
+        if (wk_asks) begin
+          lead_r     <= wk_from;
           lead_any_r <= 1'b1;
         end
-        if (i_new_data.start_ns <= i_lead_from || wk_idx_r == '0) begin
+
+        // Stop where the run begins, at the threshold or at entry 0
+        if (!wk_whole || i_new_data.start_ns <= i_lead_from || wk_idx_r == '0) begin
           wk_busy_r <= 1'b0;
           wk_fin_r  <= 1'b1;
         end else begin
@@ -241,6 +255,10 @@ module sag_port_exec_switch
 
   // Walk reads leave every other cycle free
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_en && !nf_en |=> !o_new_en);
+
+  // No lead where the new list releases hold at its start
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lead_done_r && !head_hold |-> !lead_any_r);
 
   // Walk ends within one read per entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) not (wk_busy_r [* 2 * GCL_DEPTH + 2]));

@@ -770,6 +770,21 @@ module tb_gate_unit;
       end
       hold_adv = 64'sd1216;
     end
+
+    // List 4 ends in a run up to the hypercycle end and releases hold at offset 0, so its hold
+    // before the boundary belongs to a hypercycle it does not run and no lead is driven
+    if (test == "tail_open_head") begin
+      hold_adv = 64'sd512;
+      tail_rs  = '{64'sd31_230};
+      tail_re  = '{64'sd31_250};
+      for (int p = 0; p < PORTS; p++) begin
+        build_list(4, p, K_TAIL, 8'($urandom_range(1, 254)));
+        $display("port %0d: %0d entries, entry 0 hold %0b rise %0b, threshold %0d", p,
+                 lcnt[4][p], lists[4][p][0].hold, lists[4][p][0].rise, CYC - margin);
+        if (lead_from(4, p) != -64'sd1) $fatal(1, "tail_open_head list has a lead");
+      end
+      hold_adv = 64'sd1216;
+    end
     for (int p = 0; p < PORTS; p++) begin
       $display("port %0d: list sizes %0d %0d %0d", p, lcnt[1][p], lcnt[2][p], lcnt[3][p]);
     end
@@ -846,6 +861,12 @@ module tb_gate_unit;
         adv_to(20_000);
         adv(200);
       end
+      "tail_open_head": begin
+        start_time(64'sd70);
+        commit_at(100, 4, first_ctime);
+        adv_to(20_000);
+        adv(200);
+      end
       "tail_hold_long": begin
         start_time(-64'sd90);
         scenario_main(1, 4, 1'b0, 1'b0, 1'b0, 1'b0);
@@ -904,6 +925,7 @@ module tb_gate_unit;
   int           last_bad     [int];
   int           edge_at      [    8];
   int           new_hold_checked;
+  int           new_hold_skipped;
   int           model_swap_cycle;
   int           dut_swap_cycle = -1;
   bit           holdover_switch_seen;
@@ -955,28 +977,32 @@ module tb_gate_unit;
     return (lcnt[li][p] == 1) ? CYC : longint'(lists[li][p][1].start_ns);
   endfunction
 
-  // First position at or after the decision threshold at which the new list asks for hold,
-  // or -1 when it asks for none there
+  // Start of the new list's lead before the switch, or -1 for none. The lead is the hold run
+  // that reaches the end of the list and goes on at offset 0, cut at the decision threshold.
   function automatic longint lead_from(input int li, input int p);
     longint thr;
+    longint from;
     int     n;
-    thr = CYC - margin;
-    n   = lcnt[li][p];
-    for (int i = 0; i < n; i++) begin
+    thr  = CYC - margin;
+    n    = lcnt[li][p];
+    from = CYC;
+    if (!(lists[li][p][0].hold || (lists[li][p][0].rise && lists[li][p][0].rise_ns == '0))) begin
+      return -64'sd1;
+    end
+    for (int i = n - 1; i >= 0; i--) begin
       gcl_entry_t e;
       longint     s;
-      longint     x_end;
-      longint     from;
-      e     = lists[li][p][i];
-      s     = longint'(e.start_ns);
-      x_end = (i == n - 1) ? CYC : longint'(lists[li][p][i+1].start_ns);
-      if (x_end <= thr || !(e.hold || e.rise)) continue;
-      from = s;
-      if (!e.hold && longint'(e.rise_ns) > s) from = longint'(e.rise_ns);
-      if (from >= x_end) continue;
-      return (from < thr) ? thr : from;
+      longint     f;
+      e = lists[li][p][i];
+      s = longint'(e.start_ns);
+      if (!(e.hold || e.rise)) break;
+      f = (e.hold || longint'(e.rise_ns) <= s) ? s : longint'(e.rise_ns);
+      if (f >= from) break;
+      from = f;
+      if (f > s || s <= thr) break;
     end
-    return -64'sd1;
+    if (from == CYC) return -64'sd1;
+    return (from < thr) ? thr : from;
   endfunction
 
   // Hold of the new list before the switch
@@ -1122,14 +1148,17 @@ module tb_gate_unit;
       if (gate_state[p] !== g_exp[p] || hold[p] !== h_exp[p]) bad_gate = 1'b1;
       if (close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) bad_gate = 1'b1;
     end
-    // Hold never below the new list's own hold between the threshold and the switch
+    // Hold never below the new list's own hold in its lead before the switch
     if (win && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
       for (int p = 0; p < PORTS; p++) begin
         int j;
+        bit asks;
         bit need;
         j = find_entry(m_new, p, px);
-        need = lists[m_new][p][j].hold
+        asks = lists[m_new][p][j].hold
             || (lists[m_new][p][j].rise && longint'(lists[m_new][p][j].rise_ns) <= px);
+        need = asks && lead_from(m_new, p) >= 0 && px >= lead_from(m_new, p);
+        if (asks && !need) new_hold_skipped++;
         if (need) new_hold_checked++;
         if (need && hold[p] !== 1'b1) mismatch(k, $sformatf("hold[%0d] below the new list", p),
                                                hold[p], 1);
@@ -1381,6 +1410,11 @@ module tb_gate_unit;
     $display("cycles with hold asked by the new list before the switch: %0d", new_hold_checked);
     if ((test == "tail_hold" || test == "tail_hold_long") && new_hold_checked < 1000) begin
       $display("the new list's tail hold was not exercised");
+      errors++;
+    end
+    $display("cycles with hold asked by the new list outside its lead: %0d", new_hold_skipped);
+    if (test == "tail_open_head" && new_hold_skipped < 1000) begin
+      $display("the new list's hold outside its lead was not exercised");
       errors++;
     end
     if (test == "step_back_boundary" || test == "step_over_boundary") begin
