@@ -19,6 +19,13 @@ module sag_ingress_filter_drv;
   logic        [     15:0]             act_late;
   logic        [PORTS-1:0][       7:0] act_sched;
   logic                                active;
+  logic                                decided;
+  logic                                swap;
+  logic        [     15:0]             new_early;
+  logic        [     15:0]             new_late;
+  logic                                ft_we;
+  logic        [IDX_W-1:0]             ft_waddr;
+  ft_entry_t                           ft_wdata;
   logic                                bank;
   logic        [PORTS-1:0]             req_valid;
   logic        [PORTS-1:0]             req_ready;
@@ -47,6 +54,7 @@ module sag_ingress_filter_drv;
   int unsigned                         seed;
   int unsigned                         unblock_gap;
   int unsigned                         switch_gap;
+  logic                                decide;
   int unsigned                         requests;
   int unsigned                         responses;
   string                               test;
@@ -68,6 +76,10 @@ module sag_ingress_filter_drv;
       .i_act_late      (act_late),
       .i_act_sched     (act_sched),
       .i_active        (active),
+      .i_decided       (decided),
+      .i_swap          (swap),
+      .i_new_early     (new_early),
+      .i_new_late      (new_late),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (req),
@@ -81,6 +93,9 @@ module sag_ingress_filter_drv;
       .o_rec_bank      (rec_bank),
       .o_rec_addr      (rec_addr),
       .i_rec_data      (rec_data),
+      .i_ft_we         (ft_we),
+      .i_ft_waddr      (ft_waddr),
+      .i_ft_wdata      (ft_wdata),
       .i_unblock_valid (unblock_valid),
       .i_unblock_idx   (unblock_idx),
       .i_rb_req        (rb_req),
@@ -114,6 +129,9 @@ module sag_ingress_filter_drv;
       requests      <= 0;
       active        <= 1'b0;
       bank          <= 1'b0;
+      decided       <= 1'b0;
+      swap          <= 1'b0;
+      ft_we         <= 1'b0;
       switch_gap    <= 0;
       responses     <= 0;
     end else begin
@@ -133,13 +151,27 @@ module sag_ingress_filter_drv;
       if (rsp_valid != '0) begin
         responses <= responses + 1;
       end
-      // Switch banks now and then, far apart as switches are
+      // Decide a switch now and then, far apart as switches are, and take it some cycles
+      // later. The bank follows in the cycle after the switch, and the compiler writes the
+      // table only while no switch is decided.
       switch_gap <= switch_gap + 1;
-      if (switch_gap > 100 && ($urandom % 400) == 0) begin
-        active     <= 1'b1;
-        bank       <= !bank;
+      swap       <= 1'b0;
+      decide = !decided && !swap && switch_gap > 100 && ($urandom % 400) == 0;
+      if (decide) begin
+        decided    <= 1'b1;
         switch_gap <= 0;
       end
+      if (decided && switch_gap > 20 && ($urandom % 60) == 0) begin
+        decided <= 1'b0;
+        swap    <= 1'b1;
+      end
+      if (swap) begin
+        active <= 1'b1;
+        bank   <= !bank;
+      end
+      ft_we    <= !decided && !decide && !swap && ($urandom % 8) == 0;
+      ft_waddr <= IDX_W'($urandom);
+      ft_wdata <= {$urandom, $urandom};
       // Space unblocks apart, as register writes are, so that none waits behind another
       unblock_gap   <= unblock_gap + 1;
       unblock_valid <= 1'b0;
@@ -171,6 +203,8 @@ module sag_ingress_filter_drv;
     end
     act_early = 16'($urandom);
     act_late  = 16'($urandom);
+    new_early = 16'($urandom);
+    new_late  = 16'($urandom);
     act_sched = '0;
     for (int p = 0; p < PORTS; p++) act_sched[p] = 8'($urandom);
     $display("filter driver: test %s seed %0d", test, seed);

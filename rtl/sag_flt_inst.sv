@@ -13,7 +13,10 @@ module sag_flt_inst
     input  logic [       15:0] i_late,
     output logic [HYPER_W-1:0] o_hyper,
     output logic [ INST_W-1:0] o_inst,
-    output logic               o_open
+    output logic               o_open,
+    output logic [  POS_W-1:0] o_release,
+    output logic               o_ahead,
+    output logic               o_behind
 );
 
   localparam int unsigned V_W = POS_W + 2;
@@ -27,21 +30,26 @@ module sag_flt_inst
   logic        [PCODE_W-1:0] v_pcode_r;
   logic        [       15:0] v_early_r;
   logic        [       15:0] v_late_r;
+  logic        [  POS_W-1:0] v_offset_r;
 
   always_ff @(posedge i_clk) begin
-    v_r       <= $signed({2'b00, i_pos}) + $signed(V_W'(i_early)) - $signed({2'b00, i_offset});
-    v_hyper_r <= i_hyper;
-    v_pcode_r <= i_pcode;
-    v_early_r <= i_early;
-    v_late_r  <= i_late;
+    v_r        <= $signed({2'b00, i_pos}) + $signed(V_W'(i_early)) - $signed({2'b00, i_offset});
+    v_hyper_r  <= i_hyper;
+    v_pcode_r  <= i_pcode;
+    v_early_r  <= i_early;
+    v_late_r   <= i_late;
+    v_offset_r <= i_offset;
   end
 
   // Fold into one hypercycle and move the hypercycle number
-  logic [  POS_W-1:0] rem_r   [STEPS+1];
-  logic [HYPER_W-1:0] hyper_r [STEPS+1];
-  logic [PCODE_W-1:0] pcode_r [STEPS+1];
-  logic [       16:0] window_r[STEPS+1];
-  logic [  STEPS-1:0] quot_r  [STEPS+1];
+  logic [  POS_W-1:0] rem_r    [STEPS+1];
+  logic [HYPER_W-1:0] hyper_r  [STEPS+1];
+  logic [PCODE_W-1:0] pcode_r  [STEPS+1];
+  logic [       16:0] window_r [STEPS+1];
+  logic [  STEPS-1:0] quot_r   [STEPS+1];
+  logic [  POS_W-1:0] release_r[STEPS+1];
+  logic [    STEPS:0] ahead_r;
+  logic [    STEPS:0] behind_r;
   logic [  POS_W-1:0] v_up;
   logic [  POS_W-1:0] v_down;
 
@@ -60,12 +68,15 @@ module sag_flt_inst
       rem_r[0]   <= v_r[POS_W-1:0];
       hyper_r[0] <= v_hyper_r;
     end
-    pcode_r[0]  <= v_pcode_r;
-    window_r[0] <= {1'b0, v_early_r} + {1'b0, v_late_r};
-    quot_r[0]   <= '0;
+    pcode_r[0]   <= v_pcode_r;
+    window_r[0]  <= {1'b0, v_early_r} + {1'b0, v_late_r};
+    quot_r[0]    <= '0;
+    release_r[0] <= v_offset_r;
+    ahead_r[0]   <= v_r >= $signed(CYCLE_V);
+    behind_r[0]  <= v_r < 0;
   end
 
-  // Subtract 4, 2, 1 and 0.5 ms where the period allows
+  // Subtract 4, 2, 1 and 0.5 ms where the period allows, and add them to the release
   for (genvar s = 0; s < STEPS; s++) begin : g_step
     localparam int unsigned BIT = STEPS - 1 - s;
     localparam logic [POS_W-1:0] SUB = POS_W'(CYCLE_NS / 16) << BIT;
@@ -82,6 +93,9 @@ module sag_flt_inst
       window_r[s+1]    <= window_r[s];
       quot_r[s+1]      <= quot_r[s];
       quot_r[s+1][BIT] <= take;
+      release_r[s+1]   <= take ? release_r[s] + SUB : release_r[s];
+      ahead_r[s+1]     <= ahead_r[s];
+      behind_r[s+1]    <= behind_r[s];
     end
   end
 
@@ -89,7 +103,10 @@ module sag_flt_inst
   always_ff @(posedge i_clk) begin
     o_hyper <= hyper_r[STEPS];
     o_inst  <= quot_r[STEPS] >> pcode_r[STEPS];
-    o_open  <= {1'b0, rem_r[STEPS]} <= {7'd0, window_r[STEPS]};
+    o_open    <= {1'b0, rem_r[STEPS]} <= {7'd0, window_r[STEPS]};
+    o_release <= release_r[STEPS];
+    o_ahead   <= ahead_r[STEPS];
+    o_behind  <= behind_r[STEPS];
   end
 
 endmodule

@@ -7,6 +7,7 @@ package sag_flt_pkg;
   localparam int unsigned HYPER_W = 7;
   localparam int unsigned VIOL_W = 8;
   localparam int unsigned COUNTERS = 7;
+  localparam int unsigned SWITCHED_W = 11;
 
   // Operation carried by a pipeline slot
   typedef enum logic [1:0] {
@@ -16,14 +17,14 @@ package sag_flt_pkg;
     OP_UNBLOCK = 2'd3
   } flt_op_e;
 
-  // Per-stream state word, bits [31:9] are not shown on read-back
+  // Per-stream state word, bits [31:20] are not shown on read-back
   typedef struct packed {
-    logic               last_valid;
-    logic [HYPER_W-1:0] last_hyper;
-    logic [INST_W-1:0]  last_inst;
-    logic [10:0]        rsvd;
-    logic               block;
-    logic [VIOL_W-1:0]  viol;
+    logic                  last_valid;
+    logic [HYPER_W-1:0]    last_hyper;
+    logic [INST_W-1:0]     last_inst;
+    logic [SWITCHED_W-1:0] switched;
+    logic                  block;
+    logic [VIOL_W-1:0]     viol;
   } flt_state_t;
 
   // Counter RAM word, count 0 is passes and count k is drops of reason k + 1
@@ -48,6 +49,10 @@ package sag_flt_pkg;
     logic              too_long;
     logic [7:0]        egress;
     logic [2:0]        ent_cls;
+    logic              decided;
+    logic              new_fit;
+    logic [7:0]        new_egress;
+    logic [2:0]        new_cls;
   } flt_ctl_t;
 
 endpackage

@@ -20,10 +20,14 @@ module sag_flt_state
     input logic                  i_closed,
     input logic    [HYPER_W-1:0] i_hyper,
     input logic    [ INST_W-1:0] i_inst,
+    input logic                  i_late,
 
     // Frame verdict, three cycles after the read
     output reason_e o_reason,
     output logic    o_blocked_event,
+
+    // Outcome of a late pass, four cycles after the read
+    input logic i_switched,
 
     // Counter read-back, two cycles after the read
     output logic         o_rb_ack,
@@ -60,6 +64,7 @@ module sag_flt_state
   logic      [        3:0] m1_flags_r;
   logic      [HYPER_W-1:0] m1_hyper_r;
   logic      [ INST_W-1:0] m1_inst_r;
+  logic                    m1_late_r;
 
   // Update stage
   flt_op_e                 m2_op_r;
@@ -67,6 +72,7 @@ module sag_flt_state
   logic      [HYPER_W-1:0] m2_hyper_r;
   logic      [ INST_W-1:0] m2_inst_r;
   flt_word_t               m2_word_r;
+  logic                    m2_late_r;
 
   // Write stage
   logic                    wr_valid_r;
@@ -127,6 +133,7 @@ module sag_flt_state
     m1_flags_r <= {i_inactive, i_wrong_port, i_too_long, i_closed};
     m1_hyper_r <= i_hyper;
     m1_inst_r  <= i_inst;
+    m1_late_r  <= i_late;
   end
 
   // Take the word in the write register when it is newer than the RAM
@@ -172,6 +179,7 @@ module sag_flt_state
     m2_hyper_r     <= m1_hyper_r;
     m2_inst_r      <= m1_inst_r;
     m2_word_r      <= word_m1;
+    m2_late_r      <= m1_late_r;
     m2_reason_r    <= reason;
     m2_violation_r <= reason inside {R_BLOCKED, R_TOO_LONG, R_GATE_CLOSED, R_DUPLICATE};
     for (int k = 0; k < COUNTERS; k++) begin
@@ -183,7 +191,7 @@ module sag_flt_state
   always_comb begin
     o_rb_ack = (m2_op_r == OP_READ);
     o_rb_data = m2_word_r;
-    o_rb_data[WORD_W-1-:23] = '0;
+    o_rb_data[WORD_W-1-:12] = '0;
   end
 
   // Count the verdict and update the word
@@ -209,7 +217,7 @@ module sag_flt_state
       word_nxt.state.viol  = '0;
     end else begin
       for (int k = 0; k < COUNTERS; k++) begin
-        if (m2_count_sel_r[k]) begin
+        if (m2_count_sel_r[k] && !(k == 0 && m2_late_r)) begin
           word_nxt.count[k] = count_inc[k];
         end
       end
@@ -227,16 +235,56 @@ module sag_flt_state
     end
   end
 
+  // Hold the word of a late frame for two cycles and count its pass or switch then. The
+  // slot after a late frame stays empty, so no other operation reads or writes meanwhile.
+  logic                       hold_first_r;
+  logic                       hold_last_r;
+  logic                       hold_pass_r;
+  logic      [     IDX_W-1:0] hold_idx_r;
+  flt_word_t                  hold_word_r;
+  logic      [   CNT32_W-1:0] hold_pass_inc_r;
+  logic      [SWITCHED_W-1:0] hold_switched_inc_r;
+  flt_word_t                  hold_word_done;
+  logic                       late_frame;
+
+  assign late_frame = (m2_op_r == OP_FRAME) && m2_late_r;
+
+  always_comb begin
+    hold_word_done = hold_word_r;
+    if (hold_pass_r && i_switched) begin
+      hold_word_done.state.switched = hold_switched_inc_r;
+    end else if (hold_pass_r) begin
+      hold_word_done.count[0] = hold_pass_inc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_first_r <= 1'b0;
+      hold_last_r  <= 1'b0;
+    end else begin
+      hold_first_r <= late_frame;
+      hold_last_r  <= hold_first_r;
+    end
+    if (late_frame) begin
+      hold_pass_r         <= m2_count_sel_r[0];
+      hold_idx_r          <= m2_idx_r;
+      hold_word_r         <= word_nxt;
+      hold_pass_inc_r     <= count_inc[0];
+      hold_switched_inc_r <= m2_word_r.state.switched + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r      <= 1'b0;
       blocked_event_r <= 1'b0;
     end else begin
-      wr_valid_r      <= (m2_op_r == OP_FRAME) || (m2_op_r == OP_UNBLOCK);
+      wr_valid_r <= ((m2_op_r == OP_FRAME) && !m2_late_r) || (m2_op_r == OP_UNBLOCK) || hold_last_r;
       blocked_event_r <= (m2_op_r == OP_FRAME) && block_now && !m2_word_r.state.block;
     end
-    wr_idx_r  <= m2_idx_r;
-    wr_word_r <= word_nxt;
+    wr_idx_r  <= hold_last_r ? hold_idx_r : m2_idx_r;
+    wr_word_r <= hold_last_r ? hold_word_done : word_nxt;
     reason_r  <= m2_reason_r;
   end
 
@@ -246,6 +294,9 @@ module sag_flt_state
 `ifndef SYNTHESIS
   a_no_port_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_valid_r && read_op));
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_first_r || hold_last_r |-> m2_op_r == OP_NONE);
   a_no_sweep_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweeping_r |-> i_op == OP_NONE);
   a_no_sweep_write :

@@ -20,6 +20,12 @@ module sag_ingress_filter
     input logic [PORTS-1:0][7:0] i_act_sched,
     input logic                  i_active,
 
+    // Pending schedule, from the decision of a switch to its output cycle
+    input logic        i_decided,
+    input logic        i_swap,
+    input logic [15:0] i_new_early,
+    input logic [15:0] i_new_late,
+
     // Request and response channels
     input  logic     [PORTS-1:0] i_req_valid,
     output logic     [PORTS-1:0] o_req_ready,
@@ -36,6 +42,11 @@ module sag_ingress_filter
     output logic                              o_rec_bank,
     output logic      [PORTS-1:0][ REC_W-1:0] o_rec_addr,
     input  logic      [PORTS-1:0][SLOT_W-1:0] i_rec_data,
+
+    // Filter table writes of the compiler, copied for the pending schedule
+    input logic                  i_ft_we,
+    input logic      [IDX_W-1:0] i_ft_waddr,
+    input ft_entry_t             i_ft_wdata,
 
     // Software access
     input  logic             i_unblock_valid,
@@ -60,12 +71,13 @@ module sag_ingress_filter
   localparam int unsigned LATENCY = ST_RSP + 1;
   localparam int unsigned CHAN_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
-  logic sweeping;
-  logic sweeping_nxt;
+  logic     sweeping;
+  logic     sweeping_nxt;
+  flt_ctl_t ctl_r        [LATENCY];
 
   // Issue slots every other cycle, so reads and writes of the counter RAM never meet
-  logic phase_r;
-  logic slot_free;
+  logic     phase_r;
+  logic     slot_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,7 +87,24 @@ module sag_ingress_filter
     end
   end
 
-  assign slot_free = i_rst_n && !sweeping && !phase_r;
+  // Leave the slot after a frame of the decided stretch empty, because its counter update
+  // waits two more cycles for the record read that settles it
+  logic decided_now;
+  logic skip_now;
+  logic skip_r;
+
+  assign decided_now = i_decided || i_swap;
+  assign skip_now    = decided_now && (ctl_r[0].op == OP_FRAME);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r <= 1'b0;
+    end else begin
+      skip_r <= skip_now;
+    end
+  end
+
+  assign slot_free = i_rst_n && !sweeping && !phase_r && !skip_r;
 
   // Hold an unblock until it gets a slot. An unblock during the sweep is dropped,
   // because the sweep clears every block anyway.
@@ -128,7 +157,7 @@ module sag_ingress_filter
   logic slot_next;
   logic frame_open;
 
-  assign slot_next  = phase_r && !sweeping_nxt;
+  assign slot_next  = phase_r && !sweeping_nxt && !skip_now;
   assign frame_open = slot_next && !unblock_pend_nxt && !read_want;
 
   always_ff @(posedge i_clk) begin
@@ -175,7 +204,6 @@ module sag_ingress_filter
   flt_ctl_t    ctl_nxt;
   flt_req_t    req_sel;
   logic [31:0] ts_r;
-  flt_ctl_t    ctl_r[LATENCY];
 
   assign req_sel = i_req[grant_idx];
 
@@ -221,12 +249,41 @@ module sag_ingress_filter
   // Read an entry as inactive when no schedule was active at the request's acceptance
   assign ft_entry = ctl_r[ST_FT].live ? i_ft_data : '0;
 
+  // Keep a copy of the table that the compiler writes last, which is the pending one while a
+  // switch is decided. No commit writes it from the decision to the switch.
+  logic                  new_ft_en;
+  logic                  new_ft_we;
+  logic      [IDX_W-1:0] new_ft_addr;
+  ft_entry_t             new_ft_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ft_entry_t             new_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign new_ft_we   = i_ft_we;
+  assign new_ft_en   = i_ft_we || (frame_ft && decided_now);
+  assign new_ft_addr = i_ft_we ? i_ft_waddr : o_ft_addr;
+
+  sag_ram_sp #(
+      .DEPTH(STREAMS),
+      .WIDTH($bits(ft_entry_t))
+  ) u_new_ft (
+      .i_clk  (i_clk),
+      .i_en   (new_ft_en),
+      .i_we   (new_ft_we),
+      .i_addr (new_ft_addr),
+      .i_wdata(i_ft_wdata),
+      .o_rdata(new_ft_data)
+  );
+
+  assign new_entry = ctl_r[ST_FT].decided ? new_ft_data : '0;
+
   for (genvar s = 1; s < LATENCY; s++) begin : g_ctl
     if (s == ST_FT) begin : g_bank
-      // Tie the request to the bank of its table read
+      // Tie the request to the bank of its table read and to the decision of that cycle
       always_ff @(posedge i_clk) begin
-        ctl_r[s]      <= ctl_r[s-1];
-        ctl_r[s].bank <= i_bank;
+        ctl_r[s]         <= ctl_r[s-1];
+        ctl_r[s].bank    <= i_bank;
+        ctl_r[s].decided <= decided_now && ctl_r[s-1].live;
         if (!i_rst_n) begin
           ctl_r[s].op <= OP_NONE;
         end
@@ -234,12 +291,16 @@ module sag_ingress_filter
     end else if (s == ST_FT + 1) begin : g_flags
       // Check the entry fields as the table answers
       always_ff @(posedge i_clk) begin
-        ctl_r[s]            <= ctl_r[s-1];
-        ctl_r[s].inactive   <= !ft_entry.active || !ctl_r[s-1].in_range;
+        ctl_r[s] <= ctl_r[s-1];
+        ctl_r[s].inactive <= !ft_entry.active || !ctl_r[s-1].in_range;
         ctl_r[s].wrong_port <= ft_entry.ingress != ctl_r[s-1].chan;
-        ctl_r[s].too_long   <= len_r[1] > ft_entry.bytes;
-        ctl_r[s].egress     <= ft_entry.egress;
-        ctl_r[s].ent_cls    <= ft_entry.cls;
+        ctl_r[s].too_long <= len_r[1] > ft_entry.bytes;
+        ctl_r[s].egress <= ft_entry.egress;
+        ctl_r[s].ent_cls <= ft_entry.cls;
+        ctl_r[s].new_fit    <= new_entry.active && ctl_r[s-1].in_range
+            && new_entry.ingress == ctl_r[s-1].chan && len_r[1] <= new_entry.bytes;
+        ctl_r[s].new_egress <= new_entry.egress;
+        ctl_r[s].new_cls <= new_entry.cls;
         if (!i_rst_n) begin
           ctl_r[s].op <= OP_NONE;
         end
@@ -260,15 +321,22 @@ module sag_ingress_filter
   assign o_ft_addr = ctl_r[ST_FT-1].handle[IDX_W-1:0];
 
   // Keep offset and period until the instance stage
-  logic [  POS_W-1:0] offset_r[ST_FT+1:ST_INST-1];
-  logic [PCODE_W-1:0] pcode_r [ST_FT+1:ST_INST-1];
+  logic [POS_W-1:0] offset_r[ST_FT+1:ST_INST-1];
+  logic [PCODE_W-1:0] pcode_r[ST_FT+1:ST_INST-1];
+
+  logic [POS_W-1:0] new_offset_r[ST_FT+1:ST_INST-1];
+  logic [PCODE_W-1:0] new_pcode_r[ST_FT+1:ST_INST-1];
 
   always_ff @(posedge i_clk) begin
-    offset_r[ST_FT+1] <= ft_entry.offset_ns;
-    pcode_r[ST_FT+1]  <= ft_entry.pcode;
+    offset_r[ST_FT+1]     <= ft_entry.offset_ns;
+    pcode_r[ST_FT+1]      <= ft_entry.pcode;
+    new_offset_r[ST_FT+1] <= new_entry.offset_ns;
+    new_pcode_r[ST_FT+1]  <= new_entry.pcode;
     for (int s = ST_FT + 2; s < ST_INST; s++) begin
-      offset_r[s] <= offset_r[s-1];
-      pcode_r[s]  <= pcode_r[s-1];
+      offset_r[s]     <= offset_r[s-1];
+      pcode_r[s]      <= pcode_r[s-1];
+      new_offset_r[s] <= new_offset_r[s-1];
+      new_pcode_r[s]  <= new_pcode_r[s-1];
     end
   end
 
@@ -318,18 +386,65 @@ module sag_ingress_filter
   logic [HYPER_W-1:0] inst_hyper;
   logic [ INST_W-1:0] inst;
   logic               inst_open;
+  logic [  POS_W-1:0] inst_release;
+  logic               inst_ahead;
+  logic               inst_behind;
 
   sag_flt_inst u_inst (
-      .i_clk   (i_clk),
-      .i_hyper (pos_hyper),
-      .i_pos   (pos),
-      .i_offset(offset_r[ST_INST-1]),
-      .i_pcode (pcode_r[ST_INST-1]),
-      .i_early (inst_early),
-      .i_late  (inst_late),
-      .o_hyper (inst_hyper),
-      .o_inst  (inst),
-      .o_open  (inst_open)
+      .i_clk    (i_clk),
+      .i_hyper  (pos_hyper),
+      .i_pos    (pos),
+      .i_offset (offset_r[ST_INST-1]),
+      .i_pcode  (pcode_r[ST_INST-1]),
+      .i_early  (inst_early),
+      .i_late   (inst_late),
+      .o_hyper  (inst_hyper),
+      .o_inst   (inst),
+      .o_open   (inst_open),
+      .o_release(inst_release),
+      .o_ahead  (inst_ahead),
+      .o_behind (inst_behind)
+  );
+
+  // Take the early and late values of the pending schedule while the switch is decided
+  logic [15:0] new_early_r;
+  logic [15:0] new_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_early_r <= '0;
+      new_late_r  <= '0;
+    end else if (i_decided) begin
+      new_early_r <= i_new_early;
+      new_late_r  <= i_new_late;
+    end
+  end
+
+  // Find the instance and the gate of the same frame in the pending schedule
+  // The hypercycle number of the pending schedule is not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HYPER_W-1:0] new_hyper;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ INST_W-1:0] new_inst;
+  logic               new_open;
+  logic [  POS_W-1:0] new_release;
+  logic               new_ahead;
+  logic               new_behind;
+
+  sag_flt_inst u_new_inst (
+      .i_clk    (i_clk),
+      .i_hyper  (pos_hyper),
+      .i_pos    (pos),
+      .i_offset (new_offset_r[ST_INST-1]),
+      .i_pcode  (new_pcode_r[ST_INST-1]),
+      .i_early  (new_early_r),
+      .i_late   (new_late_r),
+      .o_hyper  (new_hyper),
+      .o_inst   (new_inst),
+      .o_open   (new_open),
+      .o_release(new_release),
+      .o_ahead  (new_ahead),
+      .o_behind (new_behind)
   );
 
   // Keep per-stream state, counters and read-back
@@ -341,6 +456,7 @@ module sag_ingress_filter
   /* verilator lint_on UNUSEDSIGNAL */
   flt_op_e  state_op;
   reason_e  state_reason;
+  logic     switched;
 
   assign ctl_state = ctl_r[ST_STATE-1];
 
@@ -365,8 +481,10 @@ module sag_ingress_filter
       .i_closed       (!inst_open),
       .i_hyper        (inst_hyper),
       .i_inst         (inst),
+      .i_late         (ctl_state.decided),
       .o_reason       (state_reason),
       .o_blocked_event(o_blocked_event),
+      .i_switched     (switched),
       .o_rb_ack       (state_rb_ack),
       .o_rb_data      (state_rb_data),
       .o_sweeping     (sweeping),
@@ -375,21 +493,90 @@ module sag_ingress_filter
 
   assign o_sweeping = sweeping;
 
-  // Keep the instance until the record read
-  logic [INST_W-1:0] inst_r[ST_STATE:ST_REC-1];
+  // Keep both instances until the record read, and the new release until the answer
+  logic [     INST_W-1:0] inst_r       [ST_STATE:ST_REC-1];
+  logic [     INST_W-1:0] new_inst_r   [ST_STATE:ST_REC-1];
+  logic [ST_REC:ST_STATE] new_open_r;
+  logic [ST_REC:ST_STATE] new_ahead_r;
+  logic [ST_REC:ST_STATE] new_behind_r;
+  logic [      POS_W-1:0] new_release_r[  ST_STATE:ST_REC];
 
   always_ff @(posedge i_clk) begin
-    inst_r[ST_STATE] <= inst;
+    inst_r[ST_STATE]        <= inst;
+    new_inst_r[ST_STATE]    <= new_inst;
+    new_open_r[ST_STATE]    <= new_open;
+    new_ahead_r[ST_STATE]   <= new_ahead;
+    new_behind_r[ST_STATE]  <= new_behind;
+    new_release_r[ST_STATE] <= new_release;
     for (int s = ST_STATE + 1; s < ST_REC; s++) begin
-      inst_r[s] <= inst_r[s-1];
+      inst_r[s]     <= inst_r[s-1];
+      new_inst_r[s] <= new_inst_r[s-1];
+    end
+    for (int s = ST_STATE + 1; s <= ST_REC; s++) begin
+      new_open_r[s]    <= new_open_r[s-1];
+      new_ahead_r[s]   <= new_ahead_r[s-1];
+      new_behind_r[s]  <= new_behind_r[s-1];
+      new_release_r[s] <= new_release_r[s-1];
     end
   end
 
-  // Settle the verdict and read the placement records of a pass
+  // Read the old records of a frame of the decided stretch as soon as its instance is known,
+  // to learn whether any of its windows starts at or after the boundary. These reads fall in
+  // the cycles between the record reads of the pass stage, which are every other cycle.
+  logic                       early_rec_en;
+  logic                       early_rec_r;
+  logic [                7:0] early_egress_r;
+  logic [          POS_W-1:0] early_release_r;
+  logic                       early_ahead_r;
+  logic                       early_behind_r;
+  logic                       later;
+  logic [ST_REC-1:ST_STATE+1] later_r;
+
+  assign early_rec_en = (ctl_state.op == OP_FRAME) && ctl_state.match && ctl_state.in_range
+      && ctl_state.decided;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_rec_r <= 1'b0;
+    end else begin
+      early_rec_r <= early_rec_en;
+    end
+    early_egress_r  <= ctl_state.egress;
+    early_release_r <= inst_release;
+    early_ahead_r   <= inst_ahead;
+    early_behind_r  <= inst_behind;
+  end
+
+  // A window starts at or after the boundary when the instance lies in the next hypercycle, or
+  // when it lies in this one and its window wrapped to a slot before the release
+  always_comb begin
+    later = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (early_egress_r[p] && {i_rec_data[p], 8'd0} < early_release_r) begin
+        later = 1'b1;
+      end
+    end
+    later = early_rec_r && (early_ahead_r || (!early_behind_r && later));
+  end
+
+  always_ff @(posedge i_clk) begin
+    later_r[ST_STATE+1] <= later;
+    for (int s = ST_STATE + 2; s < ST_REC; s++) begin
+      later_r[s] <= later_r[s-1];
+    end
+  end
+
+  // Settle the verdict and read the placement records of a pass. A pass of the decided stretch
+  // with a window at or after the boundary reads the records of the pending schedule instead,
+  // when that schedule passes the frame too.
   reason_e reason;
   reason_e reason_r;
   logic    stream_pass;
   logic    stream_pass_r;
+  logic    across;
+  logic    across_r;
+  logic    new_try;
+  logic    new_try_r;
 
   assign ctl_rec = ctl_r[ST_REC-1];
 
@@ -404,18 +591,56 @@ module sag_ingress_filter
   end
 
   assign stream_pass = (ctl_rec.op == OP_FRAME) && ctl_rec.match && (reason == R_PASS);
+  assign across      = stream_pass && ctl_rec.decided && later_r[ST_REC-1];
+  assign new_try     = across && ctl_rec.new_fit && new_open_r[ST_REC-1];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_rec
-    assign o_rec_en[p]   = stream_pass && ctl_rec.egress[p];
-    assign o_rec_addr[p] = {ctl_rec.handle[IDX_W-1:0], inst_r[ST_REC-1]};
+    always_comb begin
+      if (early_rec_en) begin
+        o_rec_en[p]   = ctl_state.egress[p];
+        o_rec_addr[p] = {ctl_state.handle[IDX_W-1:0], inst};
+      end else if (across) begin
+        o_rec_en[p]   = new_try && ctl_rec.new_egress[p];
+        o_rec_addr[p] = {ctl_rec.handle[IDX_W-1:0], new_inst_r[ST_REC-1]};
+      end else begin
+        o_rec_en[p]   = stream_pass && ctl_rec.egress[p];
+        o_rec_addr[p] = {ctl_rec.handle[IDX_W-1:0], inst_r[ST_REC-1]};
+      end
+    end
   end
 
-  assign o_rec_bank = ctl_rec.bank;
+  always_comb begin
+    if (early_rec_en) begin
+      o_rec_bank = ctl_state.bank;
+    end else begin
+      o_rec_bank = across ? !ctl_rec.bank : ctl_rec.bank;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     reason_r      <= reason;
     stream_pass_r <= stream_pass;
+    across_r      <= across;
+    new_try_r     <= new_try;
   end
+
+  // Pass the frame from the pending schedule when each of its windows there starts at or after
+  // the boundary, and drop it as switched otherwise
+  logic new_later;
+  logic use_new;
+
+  always_comb begin
+    new_later = !new_behind_r[ST_REC];
+    for (int p = 0; p < PORTS; p++) begin
+      if (ctl_rsp.new_egress[p] && !({i_rec_data[p], 8'd0} < new_release_r[ST_REC])) begin
+        new_later = 1'b0;
+      end
+    end
+    new_later = new_ahead_r[ST_REC] || new_later;
+  end
+
+  assign use_new  = new_try_r && new_later;
+  assign switched = across_r && !use_new;
 
   // Answer on the request's own channel
   flt_rsp_t             rsp_nxt;
@@ -427,14 +652,14 @@ module sag_ingress_filter
 
   always_comb begin
     rsp_nxt        = '0;
-    rsp_nxt.pass   = (reason_r == R_PASS);
-    rsp_nxt.reason = reason_r;
+    rsp_nxt.pass   = (reason_r == R_PASS) && !switched;
+    rsp_nxt.reason = switched ? R_SWITCHED : reason_r;
     rsp_nxt.cls    = ctl_rsp.cls;
-    if (stream_pass_r) begin
-      rsp_nxt.egress = ctl_rsp.egress;
-      rsp_nxt.cls    = ctl_rsp.ent_cls;
+    if (stream_pass_r && !switched) begin
+      rsp_nxt.egress = use_new ? ctl_rsp.new_egress : ctl_rsp.egress;
+      rsp_nxt.cls    = use_new ? ctl_rsp.new_cls : ctl_rsp.ent_cls;
       for (int p = 0; p < PORTS; p++) begin
-        if (ctl_rsp.egress[p]) begin
+        if (rsp_nxt.egress[p]) begin
           rsp_nxt.elig[p] = i_rec_data[p];
         end
       end
@@ -550,7 +775,13 @@ module sag_ingress_filter
     ctl_r[ST_INST-1].op == OP_FRAME |-> pos < POS_W'(CYCLE_NS) && pos_hyper < HYPER_W'(HYPER_PER_SEC));
   a_rec_onehot_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_en != '0 |-> ctl_rec.op == OP_FRAME);
+    o_rec_en != '0 |-> ctl_rec.op == OP_FRAME || early_rec_en);
+  a_early_rec_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_rec_en |-> ctl_rec.op == OP_NONE);
+  a_skip_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> ctl_nxt.op == OP_NONE);
+  a_new_ft_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decided_now |-> !i_ft_we);
 
   // Count cycles since the last bank change
   logic       bank_prev_r;
@@ -576,7 +807,7 @@ module sag_ingress_filter
     i_bank != bank_prev_r |-> since_change_r == 6'(LATENCY));
   a_old_rec_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_en != '0 && o_rec_bank != i_bank |->
+    o_rec_en != '0 && o_rec_bank != i_bank && !across |->
       i_bank != bank_prev_r || since_change_r < 6'(FLT_REC_LAG - 1));
 `endif
 

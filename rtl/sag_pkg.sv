@@ -90,15 +90,16 @@ package sag_pkg;
   } apb_err_e;
 
   // Filter drop reasons
-  typedef enum logic [2:0] {
-    R_PASS        = 3'd0,
-    R_UNMATCHED   = 3'd1,
-    R_INACTIVE    = 3'd2,
-    R_BLOCKED     = 3'd3,
-    R_WRONG_PORT  = 3'd4,
-    R_TOO_LONG    = 3'd5,
-    R_GATE_CLOSED = 3'd6,
-    R_DUPLICATE   = 3'd7
+  typedef enum logic [3:0] {
+    R_PASS        = 4'd0,
+    R_UNMATCHED   = 4'd1,
+    R_INACTIVE    = 4'd2,
+    R_BLOCKED     = 4'd3,
+    R_WRONG_PORT  = 4'd4,
+    R_TOO_LONG    = 4'd5,
+    R_GATE_CLOSED = 4'd6,
+    R_DUPLICATE   = 4'd7,
+    R_SWITCHED    = 4'd8
   } reason_e;
 
   // Read-back targets
@@ -246,7 +247,7 @@ package sag_pkg;
 
   typedef struct packed {
     logic                             pass;
-    logic [2:0]                       reason;
+    logic [3:0]                       reason;
     logic [7:0]                       egress;
     logic [2:0]                       cls;
     logic [PORTS_MAX-1:0][SLOT_W-1:0] elig;

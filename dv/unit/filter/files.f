@@ -7,4 +7,5 @@ rtl/sag_flt_inst.sv
 rtl/sag_flt_state.sv
 rtl/sag_ingress_filter.sv
 dv/ram_models/fakeram7_256x256.sv
+dv/ram_models/fakeram_256x64.sv
 dv/unit/filter/tb_filter.sv

@@ -48,6 +48,13 @@ module tb_filter;
   logic                              blocked_event;
   logic      [PORTS-1:0]             unmatched_drop;
   logic                              sweeping;
+  logic                              decided;
+  logic                              swap;
+  logic      [     15:0]             new_early;
+  logic      [     15:0]             new_late;
+  logic                              ft_we;
+  logic      [IDX_W-1:0]             ft_waddr;
+  ft_entry_t                         ft_wdata;
 
   sag_ingress_filter #(
       .PORTS  (PORTS),
@@ -60,6 +67,10 @@ module tb_filter;
       .i_act_late      (late),
       .i_act_sched     (act_sched),
       .i_active        (active),
+      .i_decided       (decided),
+      .i_swap          (swap),
+      .i_new_early     (new_early),
+      .i_new_late      (new_late),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (req),
@@ -73,6 +84,9 @@ module tb_filter;
       .o_rec_bank      (rec_bank),
       .o_rec_addr      (rec_addr),
       .i_rec_data      (rec_data),
+      .i_ft_we         (ft_we),
+      .i_ft_waddr      (ft_waddr),
+      .i_ft_wdata      (ft_wdata),
       .i_unblock_valid (unblock_valid),
       .i_unblock_idx   (unblock_idx),
       .i_rb_req        (rb_req),
@@ -108,7 +122,7 @@ module tb_filter;
 
   // Reference model of the per-stream state
   typedef struct {
-    int unsigned count[7];
+    int unsigned count[8];
     int unsigned viol;
     bit          block;
     bit          last_valid;
@@ -130,7 +144,7 @@ module tb_filter;
   int unsigned         errors;
   int unsigned         cycles;
   int unsigned         n_rsp;
-  int unsigned         n_reason            [      8];
+  int unsigned         n_reason            [      9];
   int unsigned         n_blocked_model;
   int unsigned         n_blocked_seen;
   int unsigned         n_rb;
@@ -170,6 +184,9 @@ module tb_filter;
     int        hyper;
     int        inst;
     int        reason;
+    int        shift;
+    bit        use_new;
+    int        inst_new;
     e = '{rsp: '0, blocked: 0, want_reason: -1, want_inst: -1, tag: 0, handle: r.handle};
     if (!r.match) begin
       e.rsp.reason = sched_any()[r.cls] ? R_UNMATCHED : R_PASS;
@@ -182,12 +199,15 @@ module tb_filter;
     if (a < 0) a += SEC;
     hyper = int'(a / CYCLE);
     v = a % CYCLE + longint'(early) - longint'(ent.offset_ns);
+    shift = 0;
     if (v < 0) begin
       v += CYCLE;
       hyper = (hyper + 124) % 125;
+      shift = -1;
     end else if (v >= CYCLE) begin
       v -= CYCLE;
       hyper = (hyper + 1) % 125;
+      shift = 1;
     end
     period = 500_000 * (longint'(1) << ent.pcode);
     inst   = int'(v / period);
@@ -201,9 +221,56 @@ module tb_filter;
       reason = R_DUPLICATE;
     else reason = R_PASS;
 
+    // A pass of the decided stretch with a window at or after the boundary takes the pending
+    // schedule, or drops as switched
+    use_new = 0;
+    if (decided && reason == R_PASS) begin
+      bit        later;
+      longint    release_ns;
+      longint    a_pos;
+      longint    v_new;
+      longint    period_new;
+      int        shift_new;
+      int        inst_new_c;
+      ft_entry_t nent;
+      later = shift > 0;
+      release_ns = longint'(ent.offset_ns) + inst * period;
+      for (int p = 0; p < PORTS; p++) begin
+        if (shift == 0 && ent.egress[p]
+            && longint'(rec_ram[sched][p][r.handle*16+inst]) * 256 < release_ns)
+          later = 1;
+      end
+      if (later) begin
+        nent = ft_ram[1-sched][r.handle];
+        a_pos = a % CYCLE;
+        v_new = a_pos + longint'(new_early) - longint'(nent.offset_ns);
+        shift_new = 0;
+        if (v_new < 0) begin
+          v_new += CYCLE;
+          shift_new = -1;
+        end else if (v_new >= CYCLE) begin
+          v_new -= CYCLE;
+          shift_new = 1;
+        end
+        period_new = 500_000 * (longint'(1) << nent.pcode);
+        inst_new_c = int'(v_new / period_new);
+        use_new = nent.active && nent.ingress == chan && r.len <= nent.bytes
+            && v_new - inst_new_c * period_new <= longint'(new_early) + longint'(new_late)
+            && shift_new >= 0;
+        release_ns = longint'(nent.offset_ns) + inst_new_c * period_new;
+        for (int p = 0; p < PORTS; p++) begin
+          if (shift_new == 0 && nent.egress[p]
+              && longint'(rec_ram[1-sched][p][r.handle*16+inst_new_c]) * 256 >= release_ns)
+            use_new = 0;
+        end
+        inst_new = inst_new_c;
+        if (!use_new) reason = R_SWITCHED;
+      end
+    end
+
     // Count and track violations
-    if (reason == R_PASS) begin
-      st[r.handle].count[0]++;
+    if (reason == R_PASS || reason == R_SWITCHED) begin
+      st[r.handle].count[reason == R_PASS ? 0 : 7]++;
       st[r.handle].last_valid = 1;
       st[r.handle].last_hyper = hyper;
       st[r.handle].last_inst  = inst;
@@ -222,7 +289,13 @@ module tb_filter;
     e.rsp.reason = reason_e'(reason);
     e.rsp.pass = (reason == R_PASS);
     e.rsp.cls = r.cls;
-    if (reason == R_PASS) begin
+    if (reason == R_PASS && use_new) begin
+      e.rsp.egress = ft_ram[1-sched][r.handle].egress;
+      e.rsp.cls = ft_ram[1-sched][r.handle].cls;
+      for (int p = 0; p < PORTS; p++) begin
+        if (e.rsp.egress[p]) e.rsp.elig[p] = rec_ram[1-sched][p][r.handle*16+inst_new];
+      end
+    end else if (reason == R_PASS) begin
       e.rsp.egress = ent.egress;
       e.rsp.cls = ent.cls;
       for (int p = 0; p < PORTS; p++) begin
@@ -237,6 +310,7 @@ module tb_filter;
     for (int k = 0; k < 7; k++) w[32*k+:32] = st[idx].count[k];
     w[224+:8] = 8'(st[idx].viol);
     w[232] = st[idx].block;
+    w[233+:11] = 11'(st[idx].count[7]);
     return w;
   endfunction
 
@@ -988,6 +1062,101 @@ module tb_filter;
     end
   endtask
 
+  // Write table b as the compiler does, into the filter's copy of the pending table
+  task automatic load_pending(int b);
+    for (int i = 0; i < STREAMS; i++) begin
+      @(negedge clk);
+      ft_we    = 1'b1;
+      ft_waddr = IDX_W'(i);
+      ft_wdata = ft_ram[b][i];
+    end
+    @(negedge clk);
+    ft_we = 1'b0;
+  endtask
+
+  // Set the window of instance inst of stream idx on port p in table b
+  task automatic set_record(int b, int p, int idx, int inst, int slot);
+    rec_ram[b][p][idx*16+inst] = 15'(slot);
+  endtask
+
+  // Frames of the decided stretch whose old windows start at or after the boundary
+  task automatic test_across();
+    $display("across: frames of the decided stretch with windows at or after the boundary");
+    cfg.block_threshold = 8'd16;
+    new_early = 16'd800;
+    new_late  = 16'd600;
+
+    // Old schedule 0 and pending schedule 1, one case a stream
+    sched = 1;
+    for (int i = 20; i < 30; i++) setup_stream(i, 0, 8'h04, 7, 200, 7_990_000, 4);
+    setup_stream(24, 0, 8'h04, 7, 200, 0, 0);
+    setup_stream(25, 0, 8'h04, 7, 200, 7_000_000, 4);
+    setup_stream(26, 0, 8'h0C, 7, 200, 7_990_000, 4);
+    setup_stream(27, 0, 8'h0C, 6, 300, 7_990_000, 4);
+    ft_ram[1][21] = '0;
+    sched = 0;
+    for (int i = 20; i < 30; i++) setup_stream(i, 0, 8'h04, 7, 200, 7_990_000, 4);
+    setup_stream(24, 0, 8'h04, 7, 200, 0, 0);
+    setup_stream(26, 0, 8'h0C, 7, 200, 7_990_000, 4);
+    setup_stream(27, 0, 8'h0C, 7, 200, 7_990_000, 4);
+    setup_stream(28, 0, 8'h04, 7, 200, 7_999_900, 4);
+    for (int i = 20; i < 30; i++) begin
+      set_record(0, 2, i, 0, 18 + i);
+      set_record(1, 2, i, 0, 60 + i);
+    end
+    set_record(1, 2, 22, 0, 31_240);
+    set_record(0, 2, 23, 0, 31_230);
+    set_record(0, 3, 26, 0, 31_200);
+    set_record(1, 3, 26, 0, 7);
+    set_record(1, 3, 27, 0, 31_245);
+    load_pending(1);
+    @(negedge clk);
+    decided = 1'b1;
+
+    // New window after the boundary, removed, before the boundary, old window before it
+    good_frame(20, 5, 0, 0, R_PASS);
+    good_frame(21, 5, 0, 0, R_SWITCHED);
+    good_frame(22, 5, 0, 0, R_SWITCHED);
+    good_frame(23, 5, 0, 0, R_PASS);
+
+    // Instance of the next hypercycle, gate closed in the pending schedule, multicast
+    good_frame(24, 5, 16, -200, R_PASS);
+    good_frame(25, 5, 0, 100, R_SWITCHED);
+    good_frame(26, 5, 0, -100, R_PASS);
+    good_frame(27, 5, 0, 0, R_SWITCHED);
+
+    // Instance of the previous hypercycle, and second frames of an instance
+    good_frame(28, 6, 0, -8_000_000 + 100, R_PASS);
+    good_frame(21, 5, 0, 50, R_DUPLICATE);
+    good_frame(20, 5, 0, 50, R_DUPLICATE);
+    wait_idle();
+    for (int i = 20; i < 29; i++) read_back(i);
+
+    // Random frames of both schedules at full rate, after a new pending table
+    decided = 1'b0;
+    random_streams();
+    sched = 1;
+    make_schedule(1);
+    sched = 0;
+    load_pending(1);
+    @(negedge clk);
+    decided = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < 600; i++) random_frame(-1, 0, 31);
+      end
+      begin
+        for (int i = 0; i < 60; i++) begin
+          read_back($urandom % 32);
+          repeat ($urandom % 5) @(negedge clk);
+        end
+      end
+    join
+    wait_idle();
+    for (int i = 0; i < 32; i++) read_back(i);
+    decided = 1'b0;
+  endtask
+
   initial begin
     string       test;
     int unsigned seed;
@@ -1023,6 +1192,13 @@ module tb_filter;
     unblock_idx = '0;
     rb_req = 1'b0;
     rb_index = '0;
+    decided = 1'b0;
+    swap = 1'b0;
+    new_early = '0;
+    new_late = '0;
+    ft_we = 1'b0;
+    ft_waddr = '0;
+    ft_wdata = '0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1046,6 +1222,7 @@ module tb_filter;
       "unmatched_sched": test_unmatched_sched();
       "random":         test_random();
       "switch":         test_switch();
+      "across":         test_across();
       default: begin
         $display("RESULT FAIL unknown test %s", test);
         $finish;
@@ -1055,9 +1232,9 @@ module tb_filter;
     $display("tb_filter: %0d cycles, %0d responses, %0d read-backs, %0d blocks", cycles, n_rsp,
              n_rb, n_blocked_seen);
     $display(
-        "tb_filter: reasons pass %0d unmatched %0d inactive %0d blocked %0d wrong %0d long %0d closed %0d dup %0d",
+        "tb_filter: reasons pass %0d unmatched %0d inactive %0d blocked %0d wrong %0d long %0d closed %0d dup %0d switched %0d",
         n_reason[0], n_reason[1], n_reason[2], n_reason[3], n_reason[4], n_reason[5], n_reason[6],
-        n_reason[7]);
+        n_reason[7], n_reason[8]);
     if (n_blocked_seen != n_blocked_model) begin
       errors++;
       $error("%0d blocked events, model %0d", n_blocked_seen, n_blocked_model);
