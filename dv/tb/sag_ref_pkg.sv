@@ -328,6 +328,8 @@ package sag_ref_pkg;
       if (lcfg.start_guard < MIN_START_GUARD) return 1;
       if (lcfg.switch_margin < MIN_SWITCH_MARGIN || lcfg.switch_margin > MAX_SWITCH_MARGIN)
         return 1;
+      // The new list's lead is searched from the decision, so it must fit inside the margin
+      if (longint'(lcfg.hold_advance) >= longint'(lcfg.switch_margin)) return 1;
       for (int p = 0; p < ports; p++)
       if (lcfg.port_enable[p] && (lcfg.port_cfg[p].sched & ~lcfg.port_cfg[p].express) != 0)
         return 1;
@@ -724,6 +726,42 @@ package sag_ref_pkg;
 
     function bit occupied(int unsigned p, int unsigned s);
       return occ[p][s];
+    endfunction
+
+    // Hold level of a shadow entry at a position inside it
+    function bit shadow_asks(int unsigned p, int unsigned j, longint pos);
+      logic [63:0] g;
+      g = gcl_shadow[p][j];
+      return g[24] || (g[25] && pos >= longint'(g[54:32]));
+    endfunction
+
+    // Start of the hold lead before a switch to the shadow list, or -1 for none. The lead is
+    // the run of positions up to the hypercycle end at which the list asks for hold without a
+    // break, taken only when it also asks for hold at offset 0, and begins no earlier than the
+    // decision threshold.
+    function longint shadow_lead(int unsigned p, longint margin);
+      longint threshold;
+      longint from;
+      int j;
+      threshold = CYCLE - margin;
+      if (count_shadow[p] == 0 || !shadow_asks(p, 0, 0)) return -1;
+      from = CYCLE;
+      j = int'(count_shadow[p]) - 1;
+      while (j >= 0 && from > threshold) begin
+        longint first;
+        longint last;
+        first = longint'(gcl_shadow[p][j][22:0]);
+        last = from - 1;
+        if (!shadow_asks(p, j, last)) break;
+
+        // Move back while the entry still asks, by halving the step
+        for (longint step = 64'd1 << 23; step > 0; step = step / 2)
+          if (from - step >= first && shadow_asks(p, j, from - step)) from -= step;
+        if (from > first) break;
+        j--;
+      end
+      if (from == CYCLE) return -1;
+      return (from < threshold) ? threshold : from;
     endfunction
 
     // Active entry holding a position

@@ -26,6 +26,7 @@
   logic        irq_seen;
   logic [63:0] list_active[PORTS][$];
   logic [63:0] list_next[PORTS][$];
+  longint      lead_start[PORTS];
   int unsigned entry_cached[PORTS];
   int unsigned next_cached[PORTS];
   longint      last_valid_cycle;
@@ -44,6 +45,11 @@
   longint      hold_early_cycles[PORTS];
   bit          hold_whole_next = 0;
 
+  // Switches of the block itself
+  longint      dut_switch_cycle;
+  int unsigned dut_switches;
+  int unsigned switch_cycle_errors;
+
   // Wire monitor state
   int unsigned allow_discards = 0;
   bit          expect_overruns = 0;
@@ -61,7 +67,7 @@
   bit          passed_once[STREAMS];
   int unsigned passed_h[STREAMS];
   int unsigned passed_n[STREAMS];
-  int unsigned counters[STREAMS][7];
+  int unsigned counters[STREAMS][8];
   int unsigned unmatched_drops[PORTS];
   int unsigned responses;
   int unsigned response_errors;
@@ -94,6 +100,10 @@
   longint      newest_new_accept;
   int unsigned order_errors;
 
+  // Output cycles from which the pending and the last switch were decided
+  longint      decided_from;
+  longint      decided_from_last;
+
   function automatic void monitor_reset();
     schedule_active = 0;
     switch_pending = 0;
@@ -101,10 +111,14 @@
     time_seen = 0;
     last_valid_cycle = -1;
     expected_ready = 0;
+    dut_switch_cycle = -1;
+    dut_switches = 0;
+    switch_cycle_errors = 0;
     in_safe = 0;
     for (int p = 0; p < PORTS; p++) begin
       list_active[p].delete();
       list_next[p].delete();
+      lead_start[p] = -1;
       entry_cached[p] = 0;
       next_cached[p] = 0;
       hold_late_cycles[p] = 0;
@@ -116,11 +130,13 @@
     judged_either = 0;
     newest_new_accept = -1;
     order_errors = 0;
+    decided_from = -1;
+    decided_from_last = -1;
     for (int i = 0; i < STREAMS; i++) begin
       violations[i] = 0;
       blocked[i] = 0;
       passed_once[i] = 0;
-      for (int r = 0; r < 7; r++) counters[i][r] = 0;
+      for (int r = 0; r < 8; r++) counters[i][r] = 0;
     end
     foreach (unmatched_drops[p]) unmatched_drops[p] = 0;
     for (int p = 0; p < PORTS; p++) begin
@@ -169,8 +185,10 @@
       list_next[p].delete();
       next_cached[p] = 0;
       for (int j = 0; j < model.shadow_count(p); j++) list_next[p].push_back(model.shadow_gcl(p, j));
+      lead_start[p] = model.shadow_lead(p, switch_margin_ns);
     end
     switch_pending = 1;
+    decided_from = -1;
     kind = switch_late ? "late" : "on time";
     note($sformatf("switch expected at %0d.%09d (%s), accepted at cycle %0d",
                    longint'(switch_ns / NS_PER_SEC_W), longint'(switch_ns % NS_PER_SEC_W),
@@ -206,23 +224,9 @@
     hold_level = e[24] || (e[25] && pos >= e[54:32]);
   endfunction
 
-  // Hold asked by the next list, set from the first position at or after the decision
-  // threshold at which the list asks for hold
+  // Hold lead of the next list, from the start taken by the reference model
   function automatic logic next_lead_hold(int p, int unsigned pos);
-    longint threshold = longint'(CYCLE_NS) - switch_margin_ns;
-    int n = list_next[p].size();
-    for (int i = 0; i < n; i++) begin
-      logic [63:0] e = list_next[p][i];
-      longint start = longint'(e[22:0]);
-      longint stop = (i == n - 1) ? longint'(CYCLE_NS) : longint'(list_next[p][i+1][22:0]);
-      longint from = start;
-      if (stop <= threshold || !(e[24] || e[25])) continue;
-      if (!e[24] && longint'(e[54:32]) > start) from = longint'(e[54:32]);
-      if (from >= stop) continue;
-      if (from < threshold) from = threshold;
-      return longint'(pos) >= from;
-    end
-    return 0;
+    return lead_start[p] >= 0 && longint'(pos) >= lead_start[p];
   endfunction
 
   // Time the block believes for output cycle k, in 2^-24 ns
@@ -250,6 +254,25 @@
       resync_window(k, c + RESYNC_CYCLES + RESYNC_SLACK, $sformatf("step of %0d ns", increment));
   endfunction
 
+  // The block switches in the output cycle that holds the boundary in PTP time, and in no
+  // other. A netlist has no internal switch signal, so the check needs the RTL.
+  function automatic void check_switch_cycle(longint k, bit expected);
+`ifndef GATE_NETLIST
+    logic seen = u_dut.swap;
+    if (seen === 1'b1) begin
+      dut_switch_cycle = k;
+      dut_switches++;
+    end
+    if (seen !== expected) begin
+      switch_cycle_errors++;
+      if (switch_cycle_errors <= 4)
+        fail($sformatf("cycle %0d (%0d.%09d): block switch %0b, the boundary rule gives %0b", k,
+                       longint'(ns_at(k) / NS_PER_SEC_W), longint'(ns_at(k) % NS_PER_SEC_W), seen,
+                       expected));
+    end
+`endif
+  endfunction
+
   // Check every output cycle
   always @(posedge clk) begin
     automatic longint k = u_ptp.cycle;
@@ -265,6 +288,7 @@
       bit safe;
       bit decided;
       bit use_next;
+      bit switched_now;
       logic [7:0] next_gate;
       logic next_level;
 
@@ -284,7 +308,13 @@
       k_abs = this_time >> 24;
       pos = position_of(q_abs);
 
+      switched_now = 0;
       if (switch_pending && time_seen && q_abs >= switch_ns && !safe) begin
+        // A switch inside a resynchronization may restart its lookup
+        win = window_of(k);
+        if (win >= 0 && windows[win].last < k + RESYNC_CYCLES + RESYNC_SLACK)
+          windows[win].last = k + RESYNC_CYCLES + RESYNC_SLACK;
+        switched_now = 1;
         for (int p = 0; p < PORTS; p++) begin
           list_active[p] = list_next[p];
           entry_cached[p] = 0;
@@ -292,6 +322,8 @@
         switch_pending = 0;
         schedule_active = 1;
         switch_cycle = k;
+        decided_from_last = decided_from;
+        decided_from = -1;
         cfg_before_switch = model.active_cfg;
         newest_new_accept = -1;
         judged_old = 0;
@@ -300,7 +332,9 @@
         swaps_seen++;
         model.swap();
       end
+      check_switch_cycle(k, switched_now);
       decided = switch_pending && k_abs + 128'(switch_margin_ns) >= switch_ns;
+      if (decided && decided_from < 0) decided_from = k;
       use_next = 0;
 
       for (int p = 0; p < PORTS; p++) begin
@@ -455,8 +489,8 @@
       if (reason == R_UNMATCHED) unmatched_drops[p]++;
       return;
     end
-    if (reason == R_PASS) begin
-      counters[i][0]++;
+    if (reason == R_PASS || reason == R_SWITCHED) begin
+      counters[i][reason == R_PASS ? 0 : 7]++;
       passed_once[i] = 1;
       passed_h[i] = h;
       passed_n[i] = n;
@@ -475,7 +509,7 @@
   function automatic string response_diff(flt_req_t req, flt_rsp_t rsp, bit previous, bit pass,
                                           int reason, int n);
     logic [63:0] word = previous ? model.ft_shadow[req.handle] : model.ft_active[req.handle];
-    if (rsp.pass !== pass || rsp.reason !== 3'(reason))
+    if (rsp.pass !== pass || rsp.reason !== 4'(reason))
       return $sformatf("pass %0d reason %0d, expected %0d %0d", rsp.pass, rsp.reason, pass, reason);
     if (!pass) return "";
     if (!req.match)
@@ -494,6 +528,116 @@
     return "";
   endfunction
 
+  // Instance, hypercycle and gate of a frame under one filter entry. Shift is -1 or 1 where
+  // the instance lies in the hypercycle before or after the one of the frame.
+  function automatic void instance_of(flt_req_t req, logic [63:0] word, cfg_t c, output longint n,
+                                      output longint h, output int shift, output bit open);
+    longint a = (longint'(req.ts_ns) - longint'(model.cfg.base_ns) + 2 * longint'(NS_PER_SEC))
+        % longint'(NS_PER_SEC);
+    longint v = a % CYCLE_NS + longint'(c.arrival_early) - longint'(word[48:26]);
+    longint period = 500_000 * (longint'(1) << word[51:49]);
+    h = a / CYCLE_NS;
+    shift = 0;
+    if (v < 0) begin
+      v += CYCLE_NS;
+      h = (h + HYPER_PER_SEC - 1) % HYPER_PER_SEC;
+      shift = -1;
+    end else if (v >= CYCLE_NS) begin
+      v -= CYCLE_NS;
+      h = (h + 1) % HYPER_PER_SEC;
+      shift = 1;
+    end
+    n = v / period;
+    open = v - n * period <= longint'(c.arrival_early + c.arrival_late);
+  endfunction
+
+  // A window starts at or after the boundary that ends the hypercycle of the frame
+  function automatic bit window_after(logic [63:0] word, int unsigned slot, longint n, int shift);
+    longint release_ns = longint'(word[48:26]) + n * 500_000 * (longint'(1) << word[51:49]);
+    if (shift != 0) return shift > 0;
+    return longint'(slot) * SLOT_NS < release_ns;
+  endfunction
+
+  function automatic int unsigned record_of(bit shadow, int e, int i, longint n);
+    return shadow ? model.rec_shadow[e][16*i+int'(n)] : model.rec_active[e][16*i+int'(n)];
+  endfunction
+
+  // A frame passed by the old schedule from the decision on, with any window at or after the
+  // boundary, is answered from the new schedule or dropped as switched. The old schedule is the
+  // shadow one when previous is set.
+  function automatic void across_boundary(int p, flt_req_t req, bit previous, inout bit pass,
+                                          inout int reason, output bit use_new,
+                                          output int n_new);
+    int i = req.handle;
+    logic [63:0] old_word = previous ? model.ft_shadow[i] : model.ft_active[i];
+    logic [63:0] new_word = previous ? model.ft_active[i] : model.ft_shadow[i];
+    cfg_t old_cfg = previous ? cfg_before_switch : model.active_cfg;
+    cfg_t new_cfg = previous ? model.active_cfg : model.pending_cfg;
+    longint n;
+    longint h;
+    int shift;
+    bit open;
+    bit later = 0;
+    bit fits;
+    use_new = 0;
+    n_new = -1;
+    if (!pass || !req.match) return;
+    instance_of(req, old_word, old_cfg, n, h, shift, open);
+    for (int e = 0; e < PORTS; e++)
+      if (old_word[4+e]) later |= window_after(old_word, record_of(previous, e, i, n), n, shift);
+    if (!later) return;
+    instance_of(req, new_word, new_cfg, n, h, shift, open);
+    fits = new_word[0] && new_word[3:1] == 3'(p) && req.len <= new_word[25:15] && open;
+    for (int e = 0; e < PORTS; e++)
+      if (fits && new_word[4+e])
+        fits = window_after(new_word, record_of(!previous, e, i, n), n, shift);
+    if (fits) begin
+      use_new = 1;
+      n_new = int'(n);
+    end else begin
+      pass = 0;
+      reason = R_SWITCHED;
+    end
+  endfunction
+
+  // Whether a request accepted in cycle a falls in the decided stretch of a switch: 0 no, 1 yes,
+  // 2 either, within a cycle of the decision
+  function automatic int decided_class(longint a);
+    longint from = switch_pending ? decided_from : decided_from_last;
+    if (from < 0) return 0;
+    if (!switch_pending && a >= switch_cycle) return 0;
+    if (a + 1 < from - 1) return 0;
+    if (a + 1 <= from + 1) return 2;
+    return 1;
+  endfunction
+
+  // Expected answer of one schedule, and its difference from the response. The rule of the
+  // decided stretch applies in class 1 and may apply in class 2.
+  function automatic void expect_one(int p, flt_req_t req, flt_rsp_t rsp, bit previous, int dec,
+                                     output bit pass, output int reason, output int n,
+                                     output int h, output int slot_n, output string diff);
+    bit rule_pass;
+    int rule_reason;
+    bit use_new;
+    int n_new;
+    string rule_diff;
+    expect_filter(p, req, previous, pass, reason, n, h);
+    diff = response_diff(req, rsp, previous, pass, reason, n);
+    slot_n = n;
+    if (dec == 0) return;
+    rule_pass = pass;
+    rule_reason = reason;
+    across_boundary(p, req, previous, rule_pass, rule_reason, use_new, n_new);
+    rule_diff = response_diff(req, rsp, use_new ? !previous : previous, rule_pass, rule_reason,
+                              use_new ? n_new : n);
+    if (dec == 1 || rule_diff == "") begin
+      pass = rule_pass;
+      reason = rule_reason;
+      diff = rule_diff;
+      if (use_new) slot_n = n_new;
+    end
+  endfunction
+
   // Check and route one response of port p
   function automatic void take_response(int p, flt_req_t req, longint accepted_at, flt_rsp_t rsp);
     bit pass;
@@ -507,6 +651,10 @@
     string diff;
     string diff_old;
     int schedule;
+    bit in_flight;
+    int dec;
+    int slot_n;
+    int slot_old;
     responses++;
     if (response_latency < 0) response_latency = u_ptp.cycle - accepted_at;
     else if (u_ptp.cycle - accepted_at != response_latency && response_errors < 10) begin
@@ -514,14 +662,14 @@
       fail($sformatf("port %0d response latency %0d, first was %0d", p, u_ptp.cycle - accepted_at,
                      response_latency));
     end
-    expect_filter(p, req, 0, pass, reason, n, h);
-    diff = response_diff(req, rsp, 0, pass, reason, n);
+    in_flight = schedule_active && accepted_at < switch_cycle && u_ptp.cycle >= switch_cycle;
+    dec = decided_class(accepted_at);
+    expect_one(p, req, rsp, 0, in_flight ? 0 : dec, pass, reason, n, h, slot_n, diff);
     schedule = 1;
 
     // A request in flight at the switch takes either schedule, but all of it from one
-    if (schedule_active && accepted_at < switch_cycle && u_ptp.cycle >= switch_cycle) begin
-      expect_filter(p, req, 1, pass_old, reason_old, n_old, h_old);
-      diff_old = response_diff(req, rsp, 1, pass_old, reason_old, n_old);
+    if (in_flight) begin
+      expect_one(p, req, rsp, 1, dec, pass_old, reason_old, n_old, h_old, slot_old, diff_old);
       if (diff == "" && diff_old == "") begin
         schedule = 2;
         judged_either++;
@@ -532,6 +680,7 @@
         reason = reason_old;
         n = n_old;
         h = h_old;
+        slot_n = slot_old;
         diff = "";
         if (newest_new_accept >= 0) begin
           order_errors++;
@@ -566,7 +715,7 @@
       judgments.push_back(j);
     end
     account(p, req, reason, n, h);
-    if (route_frames && pass && req.match) schedule_frame(req, rsp, n);
+    if (route_frames && pass && req.match) schedule_frame(req, rsp, slot_n);
   endfunction
 
   // Hand a passed frame to every egress queue manager
@@ -697,6 +846,8 @@
         + g_port[6].u_mm.protocol_errors + g_port[7].u_mm.protocol_errors;
     note($sformatf("monitors: %0d cycles checked, %0d gate and %0d slot mismatches, %0d responses",
                    gate_checks, gate_mismatches, slot_mismatches, responses));
+    note($sformatf("switches: %0d by the block, %0d cycles against the boundary rule", dut_switches,
+                   switch_cycle_errors));
     note($sformatf("wire: %0d scheduled starts, %0d outside, worst start %0d ns, %0d opens, %0d with a fragment",
                    wire_checked, wire_outside, worst_start_delay, window_opens, fragments_at_open));
     for (int p = 0; p < PORTS; p++)

@@ -192,10 +192,13 @@ module tb_top;
   `include "traffic_tests.svh"
   `include "review_tests.svh"
   `include "switch_traffic_tests.svh"
+  `include "switch_frame_tests.svh"
   `include "perf_tests.svh"
   `include "fault_tests.svh"
+  `include "switch_hold_tests.svh"
   `include "load_tests.svh"
   `include "gate_tests.svh"
+  `include "switch_fault_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -224,10 +227,13 @@ module tb_top;
     if (!found) traffic_dispatch(test_name, found);
     if (!found) review_dispatch(test_name, found);
     if (!found) switch_traffic_dispatch(test_name, found);
+    if (!found) switch_frame_dispatch(test_name, found);
     if (!found) perf_dispatch(test_name, found);
     if (!found) fault_dispatch(test_name, found);
+    if (!found) switch_hold_dispatch(test_name, found);
     if (!found) load_dispatch(test_name, found);
     if (!found) gate_dispatch(test_name, found);
+    if (!found) switch_fault_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();

@@ -64,12 +64,12 @@
     // Skip most of the hypercycle, stay ahead of the decision
     step_to_position(7_900_000);
 
-    // X passes before the boundary with slot 7, Y and W follow
+    // X drops as switched, because its window after the boundary is removed. Y and W follow.
     send_frame(0, 0, 7, 64, boundary - 128'd2000, 0);
     send_frame(0, 1, 7, 64, boundary + 128'(offset_for_slot(20, 64)), 0);
     send_frame(0, 2, 7, 64, boundary + 128'(offset_for_slot(60, 64)), 0);
     wait_until_ns(boundary - 128'd500);
-    check(responses == 1 && counters[0][0] == 1, "X did not pass before the boundary");
+    check(responses == 1 && counters[0][7] == 1, "X not dropped as switched before the boundary");
     wait_switch();
     switch_at = switch_cycle;
 
@@ -86,7 +86,7 @@
     send_frame(0, 3, 6, 64, boundary + 128'(offset_for_slot(150, 64)), 0);
     wait_until_ns(boundary + 128'd50_000);
 
-    // Only Y and Z on the wire, X and W discarded by the queue manager
+    // Only Y and Z on the wire, W discarded by the queue manager
     allow_discards = 1;
     note($sformatf("port 2: %0d pops, %0d discards, %0d skipped", g_port[2].u_qm.pops,
                    g_port[2].u_qm.discards, g_port[2].u_qm.skipped));
@@ -94,7 +94,7 @@
     check(stream_pops_port2(2, 0) == 0, "frame of W started after its window was skipped");
     check(stream_pops_port2(1, switch_at) == 1, "Y did not start after the switch");
     check(stream_pops_port2(3, switch_at) == 1, "Z did not start after the step");
-    check(g_port[2].u_qm.discards == 2, $sformatf("%0d discards on port 2, expected 2",
+    check(g_port[2].u_qm.discards == 1, $sformatf("%0d discards on port 2, expected 1",
                                                   g_port[2].u_qm.discards));
     expect_starts(2, "Y and Z");
   endtask

@@ -129,6 +129,7 @@
 
     // Move the window to ports 1 to 7, whose old lists hold nothing at the boundary.
     // Keep it on port 1 so that the old filter entry passes the frame sent before the switch.
+    // Its old window lies after the boundary, so the new schedule answers it on every port.
     bench_write(A_HOLD_ADVANCE, 1280);
     load_stream(0, 'h0E00, 'hFE, 0, 7, 8000, frame_bytes, 1, offset, bound_for(frame_bytes, 3000));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
@@ -173,9 +174,10 @@
       end
     note($sformatf("%0d scheduled starts, %0d to %0d ns after the boundary", scheduled_starts,
                    first_offset, last_offset));
-    check(scheduled_starts == 1, $sformatf("%0d scheduled starts, expected 1", scheduled_starts));
+    check(scheduled_starts == PORTS - 1,
+          $sformatf("%0d scheduled starts, expected %0d", scheduled_starts, PORTS - 1));
     check(first_offset >= 0, "scheduled frame started before the boundary");
-    expect_starts(1, "slot 0 window after the switch");
+    expect_starts(PORTS - 1, "slot 0 window after the switch");
     expect_no_overrun("new slot 0");
     note($sformatf("switch_new_slot0_flood: %0d openings checked, %0d fragments seen, scheduled start offset %0d ns",
                    window_opens, fragments_at_open, worst_start_delay));
