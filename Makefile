@@ -5,6 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 
 RTL_F := rtl/sag.f
+FRER_F := rtl/sag_frer.f
 RAM_MODELS := $(wildcard dv/ram_models/*.sv)
 LINT_CFG := rtl/lint.vlt
 REDUCED := -GPORTS=2 -GSTREAMS=16
@@ -13,7 +14,7 @@ include tools/tools.mk
 
 SEEDS ?= 50
 
-.PHONY: all lint test regress elab coverage formal mutants synth io-paths equiv
+.PHONY: all lint test regress elab coverage formal mutants model synth io-paths equiv
 .PHONY: pnr pnr-netlist pnr-layout pnr-report pnr-equiv clean
 
 all: lint test elab
@@ -28,8 +29,16 @@ lint:
 	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top
 	@echo "lint: slang, reduced size"
 	slang --quiet -F $(RTL_F) $(RAM_MODELS) --top sag_top $(REDUCED)
-	@echo "lint: register header"
+	@echo "lint: verilator, FRER unit, full size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(FRER_F) $(RAM_MODELS) --top-module sag_frer_top
+	@echo "lint: verilator, FRER unit, reduced size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(FRER_F) $(RAM_MODELS) --top-module sag_frer_top $(REDUCED)
+	@echo "lint: slang, FRER unit, full and reduced size"
+	slang --quiet -F $(FRER_F) $(RAM_MODELS) --top sag_frer_top
+	slang --quiet -F $(FRER_F) $(RAM_MODELS) --top sag_frer_top $(REDUCED)
+	@echo "lint: register headers"
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_tas_regs.h
+	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_frer_regs.h
 	@echo "lint: format of every RTL file"
 	@for file in rtl/*.sv; do \
 	  verible-verilog-format --flagfile=rtl/.verible-format --verify $$file > /dev/null \
@@ -46,7 +55,8 @@ regress:
 
 # Elaborate for synthesis and refuse latches, loops and bad nets
 elab:
-	$(ELAB) -F $(RTL_F) $(ELAB_MODELS)
+	$(call ELAB,sag_top) -F $(RTL_F) $(ELAB_MODELS)
+	$(call ELAB,sag_frer_top) -F $(FRER_F) $(ELAB_MODELS)
 
 # Line and branch coverage in Verilator
 coverage:
@@ -60,9 +70,14 @@ formal:
 mutants:
 	SIM_RUN=$(SIM_RUN) bash dv/mutants/run.sh
 
-# Synthesize the full-size design at the slow corner
+# Check the FRER unit's pipeline and operations models
+model:
+	bash model/run.sh
+
+# Synthesize both full-size tops at the slow corner
 synth:
 	$(SYNTH) $(BUILD)/synth
+	$(SYNTH) $(BUILD)/synth_frer sag_frer_top $(FRER_F)
 
 # Check that no path runs from an input port to an output port of the netlist
 io-paths: synth
