@@ -10,4 +10,5 @@ for dir in dv/unit/*/; do
 done
 echo "top dv/tb/files.f tb_top dv/tests/tests.txt"
 [ -f dv/frer/tests.txt ] && echo "frer dv/frer/files.f tb_frer_top dv/frer/tests.txt"
+[ -f dv/frer_small/tests.txt ] && echo "frer_small dv/frer_small/files.f tb_frer_small dv/frer_small/tests.txt"
 exit 0

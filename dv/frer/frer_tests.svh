@@ -4,6 +4,10 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 
+// Several tests name streams above 15 by constants. The reduced bench never runs them, but
+// compiles them.
+/* verilator lint_off SELRANGE */
+
   class frer_suite extends frer_bench;
 
     // Expect a count from the answers or the model
@@ -170,17 +174,21 @@
       wait_drain();
       expect_once(10, 16'(first), 40, 1, "skew of the history");
 
-      // Three paths over 32 numbers of history
+      // Three paths over 32 numbers of history, refused at two ports
       start = cycle + 20;
-      plan_paths(11, '{2, 3, 4}, '{0, longint'(10.0 * gap) + 5, longint'(29.0 * gap) + 11}, 16'd100,
-                 200, start, gap);
+      if (PORTS >= 3)
+        plan_paths(11, '{2, 3, 4}, '{0, longint'(10.0 * gap) + 5, longint'(29.0 * gap) + 11},
+                   16'd100, 200, start, gap);
 
       // History of 2 with a skew of one number
-      plan_paths(12, '{5, 6}, '{0, longint'(gap) + 7}, 16'd65_500, 80, start, 2.0 * gap);
+      plan_paths(12, '{5 % PORTS, 6 % PORTS}, '{0, longint'(gap) + 7}, 16'd65_500, 80, start,
+                 2.0 * gap);
       wait_drain();
-      expect_once(11, 16'd100, 200, 2, "three paths");
+      if (PORTS >= 3) begin
+        expect_once(11, 16'd100, 200, 2, "three paths");
+        expect_count(m_cnt[11][CNT_DISCARDED], 400, "stream 11 discarded in the model");
+      end
       expect_once(12, 16'd65_500, 80, 1, "history 2");
-      expect_count(m_cnt[11][CNT_DISCARDED], 400, "stream 11 discarded in the model");
       read_stream(11, "three paths");
       read_stream(12, "history 2");
     endtask
@@ -251,20 +259,24 @@
     // Match recovery
 
     task t_match();
+      int unsigned first;
+      int unsigned second;
       logic [15:0] numbers[$];
       bit passes[$];
       int unsigned ooo;
       bench_start("frer_match");
+      first = stream_handle(30);
+      second = stream_handle(31);
       apb_write(FA_CTRL, 0, "CTRL");
-      set_cfg(30, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2, 8'h0c, 8'h08));
-      set_cfg(31, make_cfg(MODE_RECOVER, ALG_MATCH, 2, 2));
+      set_cfg(first, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2, 8'h0c, 8'h08));
+      set_cfg(second, make_cfg(MODE_RECOVER, ALG_MATCH, 2, 2));
 
       // TakeAny, duplicates, in order, jumps both ways, far numbers and the wrap
       numbers = '{100, 100, 101, 101, 105, 103, 103, 40000, 65535, 0, 0, 65535, 65535, 1};
       passes = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 0, 1, 0, 1};
       ooo = 6;
       log_answers = 1;
-      foreach (numbers[i]) port_send(i % 2, 30, 1'b1, numbers[i], cycle + 30 * i);
+      foreach (numbers[i]) port_send(i % 2, first, 1'b1, numbers[i], cycle + 30 * i);
       wait_drain();
       expect_count(answer_log.size(), numbers.size(), "match answers");
       foreach (answer_log[i]) begin
@@ -273,33 +285,34 @@
               $sformatf("match frame %0d number %0d: pass %0d, expected %0d", i,
                         answer_log[i].seq, answer_log[i].answer.pass, passes[i]));
         if (passes[i]) check(answer_log[i].answer.seq == numbers[i] && answer_log[i].answer.split
-                             == 8'h0c && answer_log[i].answer.rtag == 8'h08,
+                             == (8'h0c & ref_port_mask(PORTS))
+                             && answer_log[i].answer.rtag == (8'h08 & ref_port_mask(PORTS)),
                              $sformatf("match frame %0d fields", i));
         else check(answer_log[i].answer.reason == RSN_DUPLICATE,
                    $sformatf("match frame %0d reason %0d", i, answer_log[i].answer.reason));
       end
-      expect_count(m_cnt[30][CNT_PASSED], 9, "match passed");
-      expect_count(m_cnt[30][CNT_DISCARDED], 5, "match discarded");
-      expect_count(m_cnt[30][CNT_OUT_OF_ORDER], ooo, "match out of order");
-      expect_count(m_cnt[30][CNT_ROGUE] + m_cnt[30][CNT_LOST], 0, "match rogue and lost");
-      read_stream(30, "match cases");
+      expect_count(m_cnt[first][CNT_PASSED], 9, "match passed");
+      expect_count(m_cnt[first][CNT_DISCARDED], 5, "match discarded");
+      expect_count(m_cnt[first][CNT_OUT_OF_ORDER], ooo, "match out of order");
+      expect_count(m_cnt[first][CNT_ROGUE] + m_cnt[first][CNT_LOST], 0, "match rogue and lost");
+      read_stream(first, "match cases");
 
       // Reset recovery, then any number is taken
-      run_cmd(CMD_RESET_RCVY, 30, "reset recovery");
+      run_cmd(CMD_RESET_RCVY, first, "reset recovery");
       clear_tallies();
-      port_send(0, 30, 1'b1, 16'd7, cycle);
-      port_send(1, 30, 1'b1, 16'd7, cycle + 30);
+      port_send(0, first, 1'b1, 16'd7, cycle);
+      port_send(1, first, 1'b1, 16'd7, cycle + 30);
       wait_drain();
-      expect_count(passes_of(30, 7), 1, "match number 7 after reset recovery");
-      read_stream(30, "after reset recovery");
+      expect_count(passes_of(first, 7), 1, "match number 7 after reset recovery");
+      read_stream(first, "after reset recovery");
 
       // Two paths without skew, every number once
       clear_tallies();
       log_answers = 0;
-      plan_paths(31, '{2, 3}, '{0, 3}, 16'd65_530, 60, cycle + 10, 30.0);
+      plan_paths(second, '{2 % PORTS, 3 % PORTS}, '{0, 3}, 16'd65_530, 60, cycle + 10, 30.0);
       wait_drain();
-      expect_once(31, 16'd65_530, 60, 1, "match over two paths");
-      read_stream(31, "two paths");
+      expect_once(second, 16'd65_530, 60, 1, "match over two paths");
+      read_stream(second, "two paths");
     endtask
 
     // Rogue numbers and outage
@@ -665,6 +678,7 @@
       logic err;
       int unsigned waits;
       int unsigned waited;
+      int unsigned unanswered;
       for (int round = 0; round < 3; round++) begin
         if (round == 0) bench_start("frer_reset_midtraffic");
         apb_write(FA_CTRL, 0, "CTRL");
@@ -682,10 +696,9 @@
         check(every_channel_busy(), "no cycle with a request in flight on every channel");
 
         // Reset with a request on every channel
-        note($sformatf("reset %0d in traffic, %0d requests unanswered", round,
-                       outstanding[0].size() + outstanding[1].size() + outstanding[2].size() +
-                       outstanding[3].size() + outstanding[4].size() + outstanding[5].size() +
-                       outstanding[6].size() + outstanding[7].size()));
+        unanswered = 0;
+        for (int p = 0; p < PORTS; p++) unanswered += outstanding[p].size();
+        note($sformatf("reset %0d in traffic, %0d requests unanswered", round, unanswered));
         apply_reset($urandom_range(1, 6), 0);
 
         // Access in the first cycle after reset
@@ -847,7 +860,11 @@
     // First frame
 
     task t_first_frame();
+      int unsigned vector;
+      int unsigned match;
       bench_start("frer_first_frame");
+      vector = stream_handle(140);
+      match = stream_handle(141);
       apb_write(FA_CTRL, 0, "CTRL");
       for (int round = 0; round < 2; round++) begin
         if (round == 1) begin
@@ -856,41 +873,41 @@
           apb_write(FA_CTRL, 0, "CTRL");
           clear_tallies();
         end
-        set_cfg(140, make_cfg(MODE_RECOVER, ALG_VECTOR, 8, 2));
-        set_cfg(141, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
-        read_stream(140, "before the first frame");
-        port_send(round, 140, 1'b1, 16'd12_345, cycle);
-        port_send(round + 2, 141, 1'b1, 16'd65_535, cycle);
+        set_cfg(vector, make_cfg(MODE_RECOVER, ALG_VECTOR, 8, 2));
+        set_cfg(match, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
+        read_stream(vector, "before the first frame");
+        port_send(round, vector, 1'b1, 16'd12_345, cycle);
+        port_send((round + 2) % PORTS, match, 1'b1, 16'd65_535, cycle);
         wait_drain();
-        expect_count(passes_of(140, 16'd12_345), 1, "first frame of the vector stream");
-        expect_count(passes_of(141, 16'd65_535), 1, "first frame of the match stream");
-        read_stream(140, "after the first frame");
+        expect_count(passes_of(vector, 16'd12_345), 1, "first frame of the vector stream");
+        expect_count(passes_of(match, 16'd65_535), 1, "first frame of the match stream");
+        read_stream(vector, "after the first frame");
       end
 
       // Recover, off, recover
-      plan_path(0, 140, 16'd12_346, 20, cycle, 30.0, 0);
+      plan_path(0, vector, 16'd12_346, 20, cycle, 30.0, 0);
       wait_drain();
-      set_cfg(140, make_cfg(MODE_OFF, ALG_VECTOR, 8, 2));
-      port_send(1, 140, 1'b1, 16'd12_366, cycle);
+      set_cfg(vector, make_cfg(MODE_OFF, ALG_VECTOR, 8, 2));
+      port_send(1, vector, 1'b1, 16'd12_366, cycle);
       wait_drain();
-      set_cfg(140, make_cfg(MODE_RECOVER, ALG_VECTOR, 8, 2));
+      set_cfg(vector, make_cfg(MODE_RECOVER, ALG_VECTOR, 8, 2));
       clear_tallies();
-      port_send(2, 140, 1'b1, 16'd500, cycle);
-      port_send(3, 140, 1'b1, 16'd501, cycle + 30);
+      port_send(2 % PORTS, vector, 1'b1, 16'd500, cycle);
+      port_send(3 % PORTS, vector, 1'b1, 16'd501, cycle + 30);
       wait_drain();
-      expect_count(passes_of(140, 16'd500), 1, "first frame after off and recover");
-      expect_count(passes_of(140, 16'd501), 1, "second frame after off and recover");
-      read_stream(140, "after off and recover");
+      expect_count(passes_of(vector, 16'd500), 1, "first frame after off and recover");
+      expect_count(passes_of(vector, 16'd501), 1, "second frame after off and recover");
+      read_stream(vector, "after off and recover");
 
       // Off to generate to recover
-      set_cfg(141, make_cfg(MODE_GENERATE));
-      port_send(4, 141, 1'b1, 16'd9, cycle);
+      set_cfg(match, make_cfg(MODE_GENERATE));
+      port_send(4 % PORTS, match, 1'b1, 16'd9, cycle);
       wait_drain();
-      set_cfg(141, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
-      port_send(5, 141, 1'b1, 16'd65_535, cycle);
+      set_cfg(match, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
+      port_send(5 % PORTS, match, 1'b1, 16'd65_535, cycle);
       wait_drain();
-      expect_count(passes_of(141, 16'd65_535), 1, "match frame after generate and recover");
-      read_stream(141, "after generate and recover");
+      expect_count(passes_of(match, 16'd65_535), 1, "match frame after generate and recover");
+      read_stream(match, "after generate and recover");
     endtask
 
     // Configuration ranges
@@ -899,13 +916,13 @@
       bit done;
       check(ref_cfg_legal(cfg, PORTS) == legal,
             $sformatf("%s: the model takes it as %s", what, legal ? "illegal" : "legal"));
-      used[150] = 1;
+      used[stream_handle(150)] = 1;
       stage_cfg(cfg);
       apb_expect(FA_CFG, m_stage[0], '1, {what, " CFG0 with its defined fields"});
-      apb_write(FA_CMD, {16'd0, 8'd150, 5'd0, 3'(CMD_WRITE_CFG)}, what);
+      apb_write(FA_CMD, {16'd0, 8'(stream_handle(150)), 5'd0, 3'(CMD_WRITE_CFG)}, what);
       if (cmd_pending) cmd_finish(done);
       apb_expect(FA_CMD, m_cmd_reg, '1, {what, " CMD"});
-      read_stream(150, what);
+      read_stream(stream_handle(150), what);
     endtask
 
     task t_config_ranges();
@@ -980,9 +997,21 @@
       for (int i = 0; i < 3; i++) begin
         int unsigned opcode;
         opcode = (i == 0) ? 0 : 5 + i;
-        apb_write(FA_CMD, {16'd0, 8'd150, 5'd0, 3'(opcode)}, $sformatf("opcode %0d", opcode));
+        apb_write(FA_CMD, {16'd0, 8'(stream_handle(150)), 5'd0, 3'(opcode)},
+                  $sformatf("opcode %0d", opcode));
       end
-      read_stream(150, "after refused opcodes");
+      read_stream(stream_handle(150), "after refused opcodes");
+
+      // Handles beyond the last stream, where the handle field can hold them
+      if (STREAMS < 256) begin
+        apb_write(FA_CMD, {16'd0, 8'(STREAMS), 5'd0, 3'(CMD_READ)},
+                  $sformatf("read of handle %0d", STREAMS));
+        stage_cfg(base);
+        apb_write(FA_CMD, {16'd0, 8'(STREAMS), 5'd0, 3'(CMD_WRITE_CFG)},
+                  $sformatf("configuration of handle %0d", STREAMS));
+        apb_write(FA_CMD, {16'd0, 8'hff, 5'd0, 3'(CMD_CLEAR_CNT)}, "clear counters of handle 255");
+        read_stream(stream_handle(150), "after refused handles");
+      end
 
       // TICK_CYCLES
       apb_write(FA_TICK_CYCLES, 4095, "TICK_CYCLES 4095");
@@ -1011,7 +1040,7 @@
       apb_read(12'hffc, data, "unmapped 0xffc");
       apb_access(0, FA_APB_ERR, 0, data, err, waits);
       check(data[3:0] == FERR_ADDR, "APB_ERR after an unmapped read");
-      read_stream(150, "after refused accesses");
+      read_stream(stream_handle(150), "after refused accesses");
       irq_clear_race();
     endtask
 
@@ -1033,7 +1062,7 @@
       logic [31:0] status;
       bit done;
       note("CMD_DONE set in the setup cycle of its clearing write");
-      cmd_write_aligned(CMD_READ, 150, setup);
+      cmd_write_aligned(CMD_READ, stream_handle(150), setup);
       cmd_finish(done);
       delay = cmd_done_cycle - setup;
       note($sformatf("command done %0d cycles after the setup cycle of its CMD write", delay));
@@ -1042,7 +1071,7 @@
         return;
       end
       apb_pace(delay - 3, 4'hf);
-      cmd_write_aligned(CMD_READ, 150, setup);
+      cmd_write_aligned(CMD_READ, stream_handle(150), setup);
       apb_pace(1, 4'hf);
       apb_write(FA_IRQ_STATUS, 32'(1 << IRQ_CMD_DONE), "IRQ_STATUS in the set cycle");
       wait_cycles(4);
@@ -1294,6 +1323,337 @@
       end
     endtask
 
+    // Arbiter turn
+
+    // Wait of a source from its first waiting cycle to its issue
+    function int unsigned wait_bound();
+      return 8 * (PORTS + 1) + 7;
+    endfunction
+
+    // Read commands on one stream, each written as soon as STATUS.CMD_BUSY shows the one
+    // before written back, until the stop cycle, returning the issue cycles
+    task command_loop(int unsigned handle, longint stop, inout longint issues[$],
+                      output longint longest);
+      logic [31:0] status;
+      logic [31:0] word;
+      logic [31:0] expected;
+      longint written;
+      longint issue;
+      int unsigned polls;
+      int unsigned waited;
+      longest = 0;
+      apb_pace(0, 4'hf);
+      apb_write(FA_CMD, {16'd0, 8'(handle), 5'd0, 3'(CMD_READ)}, "read in traffic");
+      while (cmd_pending) begin
+        written = cmd_write_cycle;
+
+        // Poll until the command has written back
+        polls = 0;
+        do begin
+          apb_read(FA_STATUS, status, "STATUS");
+          polls++;
+        end while (status[1] && polls < 200);
+        if (status[1]) begin
+          fail($sformatf("STATUS.CMD_BUSY still set %0d polls after the CMD write", polls));
+          break;
+        end
+
+        // Take the completion the monitor saw on o_irq
+        waited = 0;
+        while (cmd_pending && waited < 8) begin
+          wait_cycles(1);
+          waited++;
+        end
+        if (cmd_pending) begin
+          fail("STATUS.CMD_BUSY clear without the CMD_DONE interrupt");
+          break;
+        end
+        issue = cmd_done_cycle - OP_ANSWER_LAG;
+        issues.push_back(issue);
+        if (issue - written > longest) longest = issue - written;
+        if (issue - written > wait_bound())
+          fail($sformatf("command waited %0d cycles from cycle %0d, bound %0d", issue - written,
+                         written, wait_bound()));
+        expected = rb_expect[CFG_WORDS+2];
+        if (cycle >= stop) begin
+          apb_write(FA_IRQ_STATUS, 32'(1 << IRQ_CMD_DONE), "IRQ_STATUS");
+          break;
+        end
+
+        // Write the next command, then clear the interrupt of the last one before the next
+        // sets it, and check the last read's GEN_SEQ against the answers around it
+        apb_write(FA_CMD, {16'd0, 8'(handle), 5'd0, 3'(CMD_READ)}, "read in traffic");
+        apb_write(FA_IRQ_STATUS, 32'(1 << IRQ_CMD_DONE), "IRQ_STATUS");
+        apb_read(FA_RB + 12'(4 * (CFG_WORDS + 2)), word, "RB6");
+        if (word !== expected)
+          fail($sformatf("read in traffic: RB6 0x%08h, model 0x%08h at the read", word, expected));
+      end
+      apb_pace(1, 4'hf);
+    endtask
+
+    // Back-to-back requests, channel p on streams[p], optionally with the read loop on one
+    // stream, then the answer order, channel gaps and stream issue spacing of the run
+    task turn_load(int unsigned streams[$], int command_stream, longint cycles, string what);
+      longint start;
+      longint stop;
+      longint command_issues[$];
+      longint command_wait;
+      logic [15:0] next_seq[int];
+      longint issues[int][$];
+      longint last_answer[PORTS];
+      longint longest_gap[PORTS];
+      int unsigned channel_answers[PORTS];
+      longint closest[int];
+      bit order_ok[int];
+      note($sformatf("%s: %0d cycles of back-to-back requests", what, cycles));
+
+      // Set the budgets from the wait bound
+      clear_tallies();
+      log_answers = 1;
+      latency_budget = wait_bound() + 1 + OP_ANSWER_LAG;
+      ready_low_budget = wait_bound() + 1;
+      max_latency = 0;
+      max_ready_low = 0;
+      foreach (streams[p]) next_seq[streams[p]] = m_state[streams[p]].gen_seq;
+      if (command_stream >= 0) next_seq[command_stream] = m_state[command_stream].gen_seq;
+
+      // Load the channels and the command port
+      start = cycle;
+      stop = cycle + cycles;
+      foreach (streams[p]) port_babble(p, 1, 2, streams[p], 16'd0, 1, 1.0);
+      command_wait = -1;
+      if (command_stream >= 0) command_loop(command_stream, stop, command_issues, command_wait);
+      else wait_cycles(cycles);
+      foreach (streams[p]) port_babble(p, 0, 2, streams[p], 16'd0, 1, 1.0);
+      wait_drain();
+      log_answers = 0;
+      latency_budget = 0;
+      ready_low_budget = 0;
+
+      // Tally the answers per channel and per stream
+      for (int p = 0; p < PORTS; p++) begin
+        last_answer[p] = start;
+        longest_gap[p] = 0;
+        channel_answers[p] = 0;
+      end
+      foreach (next_seq[s]) order_ok[s] = 1;
+      foreach (answer_log[i]) begin
+        answer_log_t entry;
+        int unsigned p;
+        entry = answer_log[i];
+        p = entry.port;
+        if (entry.at - last_answer[p] > longest_gap[p]) longest_gap[p] = entry.at - last_answer[p];
+        last_answer[p] = entry.at;
+        channel_answers[p]++;
+        issues[entry.stream].push_back(entry.at - OP_ANSWER_LAG);
+        if (!next_seq.exists(entry.stream)) continue;
+        if (entry.answer.seq !== next_seq[entry.stream] && order_ok[entry.stream]) begin
+          fail($sformatf("%s: stream %0d answer at cycle %0d carries %0d, expected %0d", what,
+                         entry.stream, entry.at, entry.answer.seq, next_seq[entry.stream]));
+          order_ok[entry.stream] = 0;
+        end
+        next_seq[entry.stream] = entry.answer.seq + 16'd1;
+      end
+      foreach (command_issues[i]) issues[command_stream].push_back(command_issues[i]);
+
+      // Check that every loaded channel is answered at least once every LATENCY_ANY cycles
+      foreach (streams[p]) begin
+        check(channel_answers[p] > cycles / LATENCY_ANY,
+              $sformatf("%s: channel %0d answered %0d times in %0d cycles", what, p,
+                        channel_answers[p], cycles));
+        check(longest_gap[p] <= LATENCY_ANY,
+              $sformatf("%s: channel %0d went %0d cycles without an answer", what, p,
+                        longest_gap[p]));
+        note($sformatf("%s: channel %0d on stream %0d, %0d answers, longest gap %0d", what, p,
+                       streams[p], channel_answers[p], longest_gap[p]));
+      end
+
+      // Check that issues on one stream are at least OP_WRITE_LAG + 1 cycles apart
+      foreach (issues[s]) begin
+        issues[s].sort();
+        closest[s] = -1;
+        for (int i = 1; i < issues[s].size(); i++) begin
+          longint spacing;
+          spacing = issues[s][i] - issues[s][i-1];
+          if (closest[s] < 0 || spacing < closest[s]) closest[s] = spacing;
+          if (spacing < OP_WRITE_LAG + 1)
+            fail($sformatf("%s: stream %0d issues in cycles %0d and %0d", what, s,
+                           issues[s][i-1], issues[s][i]));
+        end
+        note($sformatf("%s: stream %0d, %0d issues, closest %0d cycles apart, numbers in order %0d",
+                       what, s, issues[s].size(), closest[s], order_ok.exists(s) && order_ok[s]));
+      end
+      if (command_stream >= 0) begin
+        check(command_issues.size() > 2, $sformatf("%s: only %0d commands ran", what,
+                                                   command_issues.size()));
+        note($sformatf("%s: %0d read commands, longest wait %0d cycles", what,
+                       command_issues.size(), command_wait));
+      end
+      note($sformatf("%s: largest latency %0d (budget %0d), longest ready low %0d (budget %0d)",
+                     what, max_latency, wait_bound() + 1 + OP_ANSWER_LAG, max_ready_low,
+                     wait_bound() + 1));
+    endtask
+
+    task t_arb_turn();
+      int unsigned streams[$];
+      bench_start("frer_arb_turn");
+      quiet_enable = 0;
+      if (PORTS >= 3) begin
+        apb_write(FA_CTRL, 0, "CTRL");
+        set_cfg(1, make_cfg(MODE_GENERATE, ALG_VECTOR, 0, 0, 8'h0f, 8'h03));
+        set_cfg(2, make_cfg(MODE_GENERATE, ALG_MATCH, 0, 0, 8'hf0, 8'h30));
+
+        // Load channels 0 and 1 on one stream and channel 2 on another
+        streams = '{1, 1, 2};
+        turn_load(streams, -1, 3000, "two channels on one stream");
+
+        // Load every channel and the read command on one stream
+        streams.delete();
+        for (int p = 0; p < PORTS; p++) streams.push_back(1);
+        turn_load(streams, 1, 3000, "every channel on one stream");
+        read_stream(1, "after the turn test");
+        read_stream(2, "after the turn test");
+      end else begin
+        set_cfg(0, make_cfg(MODE_GENERATE, ALG_VECTOR, 0, 0, 8'h03, 8'h01));
+        set_ticks(TICK_CYCLES_MIN, 1);
+
+        // Load both channels and the read command on stream 0, with sweeps at the shortest period
+        streams = '{0, 0};
+        turn_load(streams, 0, 20_000, "both channels on one stream");
+        check(sweeps_applied >= 4, $sformatf("only %0d ticks in the run", sweeps_applied));
+        apb_expect(FA_STATUS, 0, 32'h8, "STATUS.OVERRUN");
+        apb_expect(FA_IRQ_STATUS, 0, 32'h4, "IRQ_STATUS.OVERRUN");
+        read_stream(0, "after the turn test");
+      end
+    endtask
+
+    // Latent error interrupt
+
+    // Read IRQ_STATUS back to back from before the next tick until LATENT is set, with the
+    // setup cycles of the given parity from the walk's end. Every read also checks o_irq in
+    // the cycle after its setup cycle.
+    task poll_latent(int parity, output longint clear_read, output longint set_read);
+      logic [31:0] status;
+      longint tick;
+      longint setup;
+      tick = tick_next;
+      clear_read = -1;
+      set_read = -1;
+      while (cycle < tick - 24) wait_cycles(1);
+      if ((cycle - init_done_cycle) % 2 != parity) wait_cycles(1);
+      apb_pace(0, 4'hf);
+      while (set_read < 0 && cycle < tick + SWEEP_MAX) begin
+        logic expected_irq;
+        setup = cycle;
+        apb_read(FA_IRQ_STATUS, status, "IRQ_STATUS");
+        if (status[IRQ_LATENT]) set_read = setup;
+        else clear_read = setup;
+        expected_irq = |(status[IRQ_BITS-1:0] & m_irq_enable[IRQ_BITS-1:0]);
+        if (!irq_log.exists(setup + 1) || irq_log[setup+1] !== expected_irq)
+          fail($sformatf("o_irq in cycle %0d is not IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h of %0d",
+                         setup + 1, status, m_irq_enable, setup));
+      end
+      apb_pace(1, 4'hf);
+      if (set_read < 0)
+        fail($sformatf("IRQ_STATUS.LATENT not set by the tick of cycle %0d", tick));
+      else if (clear_read != set_read - 2) fail("IRQ_STATUS.LATENT set before the reads began");
+      else note($sformatf("IRQ_STATUS.LATENT clear at cycle %0d, set at %0d, tick at %0d",
+                          clear_read, set_read, tick));
+    endtask
+
+    // Wait for the model's sweep, then check the failed streams and LATENT_STREAM
+    task latent_seen(int unsigned handle);
+      int unsigned sweep;
+      bit found;
+      sweep = sweeps_applied;
+      wait_sweep();
+      found = 0;
+      foreach (latent_fail_sweep[i])
+        if (latent_fail_sweep[i] == sweep && latent_fail_stream[i] == handle) found = 1;
+      check(found, $sformatf("model: no latent error of stream %0d at sweep %0d", handle, sweep));
+      apb_expect(FA_LATENT_STREAM, {24'd0, m_latent_stream}, 32'hff, "LATENT_STREAM");
+      check(m_latent_stream == 8'(handle),
+            $sformatf("model: LATENT_STREAM %0d, expected the last failed stream %0d",
+                      m_latent_stream, handle));
+    endtask
+
+    // Write a register and check o_irq one and two cycles after the setup cycle
+    task irq_write(logic [11:0] addr, logic [31:0] data, logic irq_next, logic irq_later,
+                   string what);
+      longint setup;
+      setup = cycle;
+      apb_write(addr, data, what);
+      wait_cycles(2);
+      if (irq_log[setup+1] !== irq_next || irq_log[setup+2] !== irq_later)
+        fail($sformatf("%s with setup in cycle %0d: o_irq %b then %b, expected %b then %b",
+                       what, setup, irq_log[setup+1], irq_log[setup+2], irq_next, irq_later));
+      else note($sformatf("%s: o_irq %b then %b", what, irq_next, irq_later));
+    endtask
+
+    task t_latent_irq();
+      frer_cfg_t cfg;
+      int unsigned first;
+      int unsigned last;
+      longint clear_read;
+      longint set_read;
+      longint rise;
+      int lag_low;
+      int lag_high;
+      bench_start("frer_latent_irq");
+      first = stream_handle(5);
+      last = stream_handle(9);
+      set_ticks(8000, 1);
+
+      // Configure a test at every visit, no reset soon, and a tolerance that one path exceeds
+      cfg = with_latent(make_cfg(MODE_RECOVER, ALG_VECTOR, 16, 2), 1, 65_535, 4);
+      set_cfg(first, cfg);
+      set_cfg(last, cfg);
+      irq_watch = 1;
+
+      // Send one path alone on both streams
+      wait_room(2000);
+      plan_path(0, first, 16'd0, 20, cycle + 5, 60.0, 0);
+      plan_path(1 % PORTS, last, 16'd0, 20, cycle + 35, 60.0, 0);
+      wait_drain();
+
+      // Check that LATENT keeps o_irq low while disabled, and that the enable raises it
+      poll_latent(0, clear_read, set_read);
+      latent_seen(last);
+      irq_write(FA_IRQ_ENABLE, 32'((1 << IRQ_CMD_DONE) | (1 << IRQ_LATENT)), 1'b0, 1'b1,
+                "IRQ_ENABLE.LATENT with LATENT set");
+      irq_write(FA_IRQ_STATUS, 32'(1 << IRQ_LATENT), 1'b1, 1'b0, "IRQ_STATUS.LATENT clear");
+
+      // o_irq rises one cycle after LATENT is set. Each poll places the set cycle in one of
+      // two cycles, so the reads alternate their parity to pin the lag down.
+      lag_low = -100;
+      lag_high = 100;
+      for (int e = 0; e < 4; e++) begin
+        poll_latent(e % 2, clear_read, set_read);
+        rise = -1;
+        for (longint c = clear_read + 1; c <= set_read + 4 && rise < 0; c++)
+          if (irq_log.exists(c) && irq_log[c] === 1'b1) rise = c;
+        if (set_read < 0 || rise < 0) begin
+          fail("o_irq did not rise after IRQ_STATUS.LATENT was set");
+        end else begin
+          if (rise - set_read > lag_low) lag_low = rise - set_read;
+          if (rise - set_read + 1 < lag_high) lag_high = rise - set_read + 1;
+          note($sformatf("o_irq rose in cycle %0d, LATENT set in cycle %0d or %0d", rise,
+                         set_read - 1, set_read));
+        end
+        latent_seen(last);
+        irq_write(FA_IRQ_STATUS, 32'(1 << IRQ_LATENT), 1'b1, 1'b0, "IRQ_STATUS.LATENT clear");
+        apb_expect(FA_IRQ_STATUS, 0, 32'h2, "IRQ_STATUS.LATENT after the clear");
+      end
+      if (lag_low == 1 && lag_high == 1) note("o_irq rises exactly one cycle after LATENT");
+      else fail($sformatf("o_irq rises %0d to %0d cycles after LATENT, expected exactly 1",
+                          lag_low, lag_high));
+
+      // Leave the interrupt disabled, since the stream fails at every later tick
+      apb_write(FA_IRQ_ENABLE, 32'(1 << IRQ_CMD_DONE), "IRQ_ENABLE");
+      check(m_state[first].latent_error && m_state[last].latent_error,
+            "model: latent errors missing");
+    endtask
+
     // Run the test of the given name
     task dispatch(string name, output bit found);
       found = 1;
@@ -1314,6 +1674,8 @@
         "frer_config_ranges": t_config_ranges();
         "frer_latent_after_clear": t_latent_after_clear();
         "frer_random": t_random();
+        "frer_arb_turn": t_arb_turn();
+        "frer_latent_irq": t_latent_irq();
         default: found = 0;
       endcase
     endtask

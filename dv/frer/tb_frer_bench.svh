@@ -75,9 +75,24 @@
     return u_apb.write_strobe;
   endfunction
 
+  // Map a test's handle into the streams of this size, unchanged at full size
+  function automatic int unsigned stream_handle(int unsigned handle);
+    return handle % STREAMS;
+  endfunction
+
+  // Refuse a port or handle that this size does not have
+  function automatic bit port_legal(int unsigned p, int unsigned stream);
+    if (p < PORTS && stream < STREAMS) return 1;
+    fail($sformatf("stimulus: port %0d or stream %0d outside %0d ports and %0d streams", p, stream,
+                   PORTS, STREAMS));
+    stimulus_faults++;
+    return 0;
+  endfunction
+
   // Parser access by port number
   function automatic void port_send(int unsigned p, int unsigned stream, bit has_seq,
                                     logic [15:0] seq, longint when);
+    if (!port_legal(p, stream)) return;
     used[stream] = 1;
     case (p)
       0: g_port[0].u_parser.send(stream, has_seq, seq, when);
@@ -133,6 +148,7 @@
   // Start or stop babbling on one port, kind 0 repeated, 1 future, 2 random numbers
   function automatic void port_babble(int unsigned p, bit on, int kind, int unsigned stream,
                                       logic [15:0] seq, int unsigned step, real gap);
+    if (!port_legal(p, stream)) return;
     used[stream] = 1;
     case (p)
       0: g_port[0].u_parser.babble(on, kind, stream, seq, step, gap);
@@ -205,6 +221,8 @@
         FA_IRQ_STATUS: m_irq_status = m_irq_status & ~data[IRQ_BITS-1:0];
         FA_IRQ_ENABLE: m_irq_enable = {29'd0, data[IRQ_BITS-1:0]};
         FA_CFG: m_stage[0] = data & CFG0_FIELDS;
+        FA_CFG + 12'h4:
+        m_stage[1] = data & {16'hffff, ref_port_mask(PORTS), ref_port_mask(PORTS)};
         default:
         if (addr >= FA_CFG && addr < FA_CFG + 4 * CFG_WORDS) m_stage[(addr-FA_CFG)/4] = data;
       endcase

@@ -91,6 +91,10 @@
   bit          trace = 0;
   answer_log_t answer_log[$];
 
+  // o_irq of every cycle, kept while a test raises interrupts other than CMD_DONE
+  bit          irq_watch;
+  logic        irq_log[longint];
+
   function automatic int seq_key(int unsigned stream, logic [15:0] seq);
     return int'(stream) * 65536 + int'(seq);
   endfunction
@@ -145,6 +149,8 @@
     end
     init_done = 0;
     init_late_reported = 0;
+    irq_watch = 0;
+    irq_log.delete();
   endfunction
 
   // Read-back words of one stream
@@ -363,9 +369,10 @@
                      pwdata));
     if (trace && irq !== irq_seen) note($sformatf("o_irq %b", irq));
     irq_seen = irq;
+    if (irq_watch) irq_log[cycle] = irq;
     if (irq === 1'b1 && !irq_prev) begin
       if (cmd_pending) apply_command();
-      else fail("o_irq rose without a command in flight");
+      else if (!irq_watch) fail("o_irq rose without a command in flight");
     end
     irq_prev = irq === 1'b1;
 

@@ -6,12 +6,14 @@
 
 `timescale 1ps / 1ps
 
-module tb_frer_top;
+module tb_frer_top #(
+    parameter int unsigned PORTS   = 8,
+    parameter int unsigned STREAMS = 256
+);
   import sag_frer_pkg::*;
   import sag_frer_ref_pkg::*;
 
-  localparam int unsigned PORTS = 8;
-  localparam int unsigned STREAMS = 256;
+  localparam int unsigned SLOTS = FRER_PORTS_MAX;
   localparam int unsigned HANDLE_BITS = $clog2(STREAMS);
   localparam time CLOCK_PERIOD = 1876;
   localparam int unsigned LATENCY_ALONE = 16;
@@ -112,9 +114,25 @@ module tb_frer_top;
   string       first_failure;
   longint      watchdog_cycles;
 
+  // Parser slots, one per channel and unused ones above PORTS, so that the bench can name
+  // every slot at any size
+  logic [SLOTS-1:0]                  slot_valid;
+  logic [SLOTS-1:0]                  slot_ready;
+  logic [SLOTS-1:0][            7:0] slot_tag;
+  logic [SLOTS-1:0][HANDLE_BITS-1:0] slot_stream;
+  logic [SLOTS-1:0]                  slot_has_seq;
+  logic [SLOTS-1:0][      SEQ_W-1:0] slot_seq;
+
   // Mask each channel's ready in reset, since an output flop holds its old value until the
   // first edge in reset
-  for (genvar p = 0; p < PORTS; p++) begin : g_port
+  assign slot_ready = SLOTS'(req_ready) & {SLOTS{rst_n}};
+  assign req_valid = slot_valid[PORTS-1:0];
+  assign req_tag = slot_tag[PORTS-1:0];
+  assign req_stream = slot_stream[PORTS-1:0];
+  assign req_has_seq = slot_has_seq[PORTS-1:0];
+  assign req_seq = slot_seq[PORTS-1:0];
+
+  for (genvar p = 0; p < SLOTS; p++) begin : g_port
     tb_frer_parser #(
         .PORT       (p),
         .HANDLE_BITS(HANDLE_BITS)
@@ -122,12 +140,12 @@ module tb_frer_top;
         .i_clk        (clk),
         .i_cycle      (cycle),
         .i_hold       (hold),
-        .i_req_ready  (req_ready[p] && rst_n),
-        .o_req_valid  (req_valid[p]),
-        .o_req_tag    (req_tag[p]),
-        .o_req_stream (req_stream[p]),
-        .o_req_has_seq(req_has_seq[p]),
-        .o_req_seq    (req_seq[p])
+        .i_req_ready  (slot_ready[p]),
+        .o_req_valid  (slot_valid[p]),
+        .o_req_tag    (slot_tag[p]),
+        .o_req_stream (slot_stream[p]),
+        .o_req_has_seq(slot_has_seq[p]),
+        .o_req_seq    (slot_seq[p])
     );
   end
 
