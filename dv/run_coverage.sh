@@ -4,54 +4,109 @@ set -u
 BUILD=${BUILD:-build/coverage}
 JOBS=${JOBS:-2}
 SEED=${SEED:-1}
+# Compile the generated C++ unoptimized and the Verilator library optimized.
+# At -O1 the top-level bench compiles for far longer than its runs gain.
+OPT=${OPT:--O0}
+LIBRARY_OPT=${LIBRARY_OPT:--O2}
+SKIP=${SKIP:-dv/tests/coverage_skip.txt}
+DURATIONS=${DURATIONS:-dv/tests/durations.txt}
 mkdir -p "$BUILD"
-[ -n "${FULL:-}" ] || echo "coverage: leaving out the top-level tests of dv/tests/coverage_skip.txt (FULL=1 runs them)"
+[ -f "$DURATIONS" ] || DURATIONS=/dev/null
+if [ -n "${FULL:-}" ]; then
+  SKIP=/dev/null
+else
+  echo "coverage: leaving out the tests of $SKIP (FULL=1 runs them)"
+fi
 status=0
 
-# Build one testbench and run its listed tests
-run_bench() {
-  local name=$1 files=$2 top=$3 list=$4
-  local dir="$BUILD/$name"
-  echo "coverage: building $name"
-  # Compile the C++ unoptimized, because the wide XOR networks make files too large to optimize quickly
-  if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-      --output-split 20000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-      -f "$files" --top-module "$top" -Mdir "$dir/obj" -j "$JOBS" < /dev/null > "$dir.build.log" 2>&1; then
-    echo "coverage: $name does not build"
-    return 1
-  fi
-  local skip=/dev/null
-  [ "$name" = top ] && [ -z "${FULL:-}" ] && skip=dv/tests/coverage_skip.txt
-  local tests
-  tests=$(grep -v '^#' "$list" | awk 'NF {print $1}' | sort -u | grep -vxF -f <(grep -v '^#' "$skip"))
-  echo "$tests" | xargs -P "$JOBS" -I{} bash -c 'echo "coverage: '"$name"'.{}"; rm -f "$0/{}.dat"; "$0/obj/V$1" +TEST={} +SEED="$2" \
-        +verilator+rand+reset+2 +verilator+seed+"$2" +verilator+coverage+file+"$0/{}.dat" > "$0/{}.log" 2>&1 || true' \
-        "$dir" "$top" "$SEED"
+# Check that every left-out test gives its reason
+if awk '!/^#/ && NF == 1 {print "coverage: " $1 " is left out with no reason"; bad = 1} END {exit bad}' "$SKIP"; then
+  :
+else
+  status=1
+fi
 
-  # A test without coverage data fails the run
-  local test missing=0
-  for test in $tests; do
-    if [ ! -s "$dir/$test.dat" ]; then
-      echo "coverage: $name.$test left no coverage data (see $dir/$test.log)"
-      missing=1
-    fi
-  done
-  return $missing
-}
-
+# List every bench and test as: bench, file list, top module, test
+: > "$BUILD/runs.txt"
 while read -r bench files top list; do
-  mkdir -p "$BUILD/$bench"
-  run_bench "$bench" "$files" "$top" "$list" || status=1
+  if [ -n "${BENCHES:-}" ] && [[ " $BENCHES " != *" $bench "* ]]; then
+    continue
+  fi
+  [ -f "$list" ] || { echo "coverage: $bench has no test list $list"; status=1; continue; }
+  awk -v top="$top" '!/^#/ && index($1, top ".") == 1 {print substr($1, length(top) + 2)}' "$SKIP" > "$BUILD/$bench.skip"
+  grep -v '^#' "$list" | awk 'NF {print $1}' | sort -u | grep -vxF -f "$BUILD/$bench.skip" \
+    | awk -v bench="$bench" -v files="$files" -v top="$top" '{print bench, files, top, $1}' >> "$BUILD/runs.txt"
 done < <(bash dv/benches.sh)
+echo "coverage: $(wc -l < "$BUILD/runs.txt") tests, $OPT with the library at $LIBRARY_OPT, $JOBS at a time"
+
+# Start the longest runs first, by the coverage run times of DURATIONS. A test
+# with no recorded time goes first, because a new test may be long.
+awk 'FILENAME == ARGV[1] {
+       if ($1 ~ /^[0-9]+$/ && $2 == "coverage") known[$3] = $1
+       next
+     }
+     {
+       label = $3 "." $4
+       print ((label in known) ? known[label] : 999999), $0
+     }' "$DURATIONS" "$BUILD/runs.txt" | sort -s -k1,1nr | cut -d ' ' -f 2- > "$BUILD/runs.sorted"
+
+# Write one make file that builds every bench and runs every test, so the
+# builds and the runs share the job slots. The bench of the longest test
+# builds first. Every target is phony, so a new run rebuilds and reruns all.
+makefile=$BUILD/coverage.mk
+targets=$(awk -v build="$BUILD" '!seen[$1]++ {printf " %s/%s/obj/V%s", build, $1, $3}' "$BUILD/runs.sorted"
+  awk -v build="$BUILD" '{printf " %s/%s/%s.dat", build, $1, $4}' "$BUILD/runs.sorted")
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all$targets"
+  echo "all:$targets"
+  awk '!seen[$1]++ {print $1, $2, $3}' "$BUILD/runs.sorted" | while read -r bench files top; do
+    dir=$BUILD/$bench
+    echo
+    echo "$dir/obj/V$top:"
+    echo "	@echo \"coverage: building $bench\""
+    echo "	@mkdir -p $dir"
+    echo "	@verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \\"
+    echo "	  --output-split 20000 --output-groups $JOBS -f $files --top-module $top -Mdir $dir/obj < /dev/null > $dir.build.log 2>&1 \\"
+    echo "	  || { echo \"coverage: $bench does not build (see $dir.build.log)\"; exit 1; }"
+    echo "	+@\$(MAKE) -s -C $dir/obj -f V$top.mk OPT_FAST=$OPT OPT_SLOW=$OPT OPT_GLOBAL=$LIBRARY_OPT >> $dir.build.log 2>&1 \\"
+    echo "	  || { echo \"coverage: $bench does not build (see $dir.build.log)\"; exit 1; }"
+  done
+  while read -r bench files top test; do
+    dir=$BUILD/$bench
+    echo
+    echo "$dir/$test.dat: $dir/obj/V$top"
+    echo "	@echo \"coverage: $top.$test\""
+    echo "	@rm -f \$@; start=\$\$SECONDS; $dir/obj/V$top +TEST=$test +SEED=$SEED +verilator+rand+reset+2 +verilator+seed+$SEED \\"
+    echo "	  +verilator+coverage+file+\$@ > $dir/$test.log 2>&1; \\"
+    echo "	  echo \"\$\$((SECONDS - start)) coverage $top.$test\" >> $BUILD/seconds.txt"
+  done < "$BUILD/runs.sorted"
+} > "$makefile"
+
+# Build and run, going on past a bench that does not build
+: > "$BUILD/seconds.txt"
+make -k -j "$JOBS" -f "$makefile" all || status=1
+sort -k1,1nr "$BUILD/seconds.txt" -o "$BUILD/seconds.txt"
+echo "coverage: run times in $BUILD/seconds.txt, longest $(head -n 1 "$BUILD/seconds.txt")"
+
+# A test without coverage data fails the run
+dats=()
+while read -r bench files top test; do
+  if [ -s "$BUILD/$bench/$test.dat" ]; then
+    dats+=("$BUILD/$bench/$test.dat")
+  else
+    echo "coverage: $top.$test left no coverage data (see $BUILD/$bench/$test.log)"
+    status=1
+  fi
+done < "$BUILD/runs.sorted"
 
 # Merge and report the design files only
-dats=$(find "$BUILD" -name '*.dat')
-if [ -z "$dats" ]; then
+if [ ${#dats[@]} -eq 0 ]; then
   echo "coverage: no coverage data"
   exit 1
 fi
-verilator_coverage --write-info "$BUILD/merged.info" $dats
-verilator_coverage --write "$BUILD/merged.cov" $dats
-verilator_coverage --annotate "$BUILD/annotated" $dats > /dev/null
+verilator_coverage --write-info "$BUILD/merged.info" "${dats[@]}"
+verilator_coverage --write "$BUILD/merged.cov" "${dats[@]}"
+verilator_coverage --annotate "$BUILD/annotated" "${dats[@]}" > /dev/null
 python3 dv/coverage_summary.py "$BUILD/merged.info" rtl/ "$BUILD/merged.cov" || status=1
 exit $status

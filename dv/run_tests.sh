@@ -37,6 +37,21 @@ while read -r bench files top list; do
   add_list "$bench" "$files" "$top" "$list" || exit 1
 done < <(bash dv/benches.sh)
 
+# Start the longest tests first, by the run times of DURATIONS. A test with no
+# recorded time goes ahead of all others, because a new test may be long.
+DURATIONS=${DURATIONS:-dv/tests/durations.txt}
+[ -f "$DURATIONS" ] || DURATIONS=/dev/null
+awk 'FILENAME == ARGV[1] {
+       if ($1 ~ /^[0-9]+$/ && $2 == "test") { seconds = $1; $1 = $2 = ""; sub(/^  /, ""); known[$0] = seconds }
+       next
+     }
+     {
+       label = $2 "." $3
+       if ($5 != "-") label = label " seed=" $5
+       print ((label in known) ? known[label] : 999999) "\t" $0
+     }' "$DURATIONS" "$jobs_file" | sort -s -t $'\t' -k1,1nr | cut -f2- > "$jobs_file.sorted"
+mv "$jobs_file.sorted" "$jobs_file"
+
 total=$(wc -l < "$jobs_file")
 echo "run_tests: $total tests, $JOBS at a time"
 if [ "$total" -eq 0 ]; then
@@ -56,9 +71,10 @@ run_one() {
     label="$label seed=$test_seed"
   fi
   mkdir -p "$work"
-  local status
+  local status start=$SECONDS
   timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$test_seed" "$work" > "$work/run.log" 2>&1
   local rc=$?
+  echo "$((SECONDS - start)) test $label" >> "$BUILD/seconds.txt"
   if [ $rc -eq 0 ] && grep -q '^RESULT PASS' "$work/run.log" && ! grep -q '^RESULT FAIL' "$work/run.log"; then
     status=PASS
   else
@@ -74,9 +90,14 @@ export -f run_one
 export BUILD SIM_RUN SEED TIMEOUT
 export -n ONLY
 
+: > "$BUILD/seconds.txt"
 xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5"' < "$jobs_file" > "$BUILD/results.txt"
 
 sort "$BUILD/results.txt"
+
+# Keep this run's times, longest first, to refresh the durations list from
+sort -k1,1nr "$BUILD/seconds.txt" -o "$BUILD/seconds.txt"
+echo "run_tests: run times in $BUILD/seconds.txt, longest $(head -n 1 "$BUILD/seconds.txt")"
 passed=$(grep -c '^PASS' "$BUILD/results.txt")
 failed=$(grep -c '^FAIL' "$BUILD/results.txt")
 known_fail=$(grep -c '^KNOWN-FAIL' "$BUILD/results.txt")

@@ -6,6 +6,9 @@ BUILD=${BUILD:-build/formal}
 SIM_RUN=${SIM_RUN:-tools/sim_run.sh}
 SEED=${SEED:-1}
 LIMIT=${LIMIT:-300}
+JOBS=${JOBS:-$(nproc)}
+DURATIONS=${DURATIONS:-dv/tests/durations.txt}
+[ -f "$DURATIONS" ] || DURATIONS=/dev/null
 mkdir -p "$BUILD"
 
 # Proofs: name, sby file, task, method and depth
@@ -57,16 +60,38 @@ report() {
   fi
 }
 
-# Run each proof in its own folder
+# Run one proof in its own folder and leave its exit code and time
+prove() {
+  local name=$1 sby=$2 task=$3
+  local start=$SECONDS
+  (cd formal && timeout "$LIMIT" sby -f -d "../$BUILD/$name" "$sby" $task) > "$BUILD/$name.log" 2>&1
+  echo "$? $((SECONDS - start))" > "$BUILD/$name.rc"
+}
+
+# Start the proofs longest first, JOBS at a time. A proof with no recorded
+# time goes first.
+order=$(for entry in "${PROOFS[@]}"; do
+  name=${entry%%|*}
+  seconds=$(awk -v name="$name" '$2 == "formal" && $3 == name {print $1}' "$DURATIONS" | head -n 1)
+  echo "${seconds:-999999} $entry"
+done | sort -s -k1,1nr | cut -d ' ' -f 2-)
+while IFS='|' read -r name sby task method; do
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
+  echo "formal: $name ..."
+  rm -f "$BUILD/$name.rc"
+  prove "$name" "$sby" "$task" &
+done <<< "$order"
+wait
+
+# Report the proofs in table order
 for entry in "${PROOFS[@]}"; do
   IFS='|' read -r name sby task method <<< "$entry"
-  echo "formal: $name ..."
-  dir="$BUILD/$name"
   log="$BUILD/$name.log"
-  start=$(date +%s)
-  (cd formal && timeout "$LIMIT" sby -f -d "../$dir" "$sby" $task) > "$log" 2>&1
-  rc=$?
-  secs=$(($(date +%s) - start))
+  rc=1
+  secs=0
+  [ -f "$BUILD/$name.rc" ] && read -r rc secs < "$BUILD/$name.rc"
   status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
   [ -n "$status" ] || status="ERROR rc $rc"
   [ "$rc" = 124 ] && status="TIMEOUT"
