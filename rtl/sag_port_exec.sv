@@ -189,15 +189,44 @@ module sag_port_exec
   logic                  swap_now;
   logic                  quiet_now;
 
-  assign stepping  = (mode_r == EX_RUN) || (mode_r == EX_SEEK);
-  assign swap_now  = i_next_swap && !i_next_quiet && ((mode_r == EX_RUN) || (mode_r == EX_IDLE));
+  // Mode decodes
+  //
+  // Keep the decodes in registers of their own beside mode_r, because they select the countdown
+  // updates, which leave no time for a compare of the mode.
+  logic                  stepping_r;
+  logic                  ready_r;
+  logic                  run_r;
+  logic                  init_r;
+  logic                  init2_r;
+  logic                  seek_start;
+  logic                  seek_done;
+
+  assign stepping  = stepping_r;
+  assign swap_now  = i_next_swap && !i_next_quiet && ready_r;
   assign quiet_now = i_next_swap && i_next_quiet;
 
+  // Subtract the increment from the low byte alone, and let its borrow select the upper part
+  // or the upper part less one. The increment arrives late from the cycle timer, so this
+  // keeps it off the long carry chain.
+  function automatic logic [D_W-1:0] less_inc(input logic [D_W-1:0] x, input logic [7:0] inc);
+    logic [8:0] low;
+    logic [D_W-9:0] high_less;
+    low       = {1'b0, x[7:0]} - {1'b0, inc};
+    high_less = x[D_W-1:8] - (D_W - 8)'(1);
+    return {low[8] ? high_less : x[D_W-1:8], low[7:0]};
+  endfunction
+
+  logic [D_W-1:0] s_l1_sum;
+  logic [D_W-1:0] s_r1_sum;
+
+  assign s_l1_sum = ds1_r + D_W'(pa_r.l1);
+  assign s_r1_sum = ds1_r + D_W'(pa_r.r1);
+
   always_comb begin
-    a_s           = ds1_r - D_W'(i_next_inc);
-    a_r           = dr1_r - D_W'(i_next_inc);
-    a_s_l1        = ds1_r + D_W'(pa_r.l1) - D_W'(i_next_inc);
-    a_s_r1        = ds1_r + D_W'(pa_r.r1) - D_W'(i_next_inc);
+    a_s           = less_inc(ds1_r, i_next_inc);
+    a_r           = less_inc(dr1_r, i_next_inc);
+    a_s_l1        = less_inc(s_l1_sum, i_next_inc);
+    a_s_r1        = less_inc(s_r1_sum, i_next_inc);
     fire_s        = stepping && a_s[D_W-1] && a_val_r;
     fire_r        = stepping && rise_pend_r && a_r[D_W-1] && !fire_s;
 
@@ -220,7 +249,49 @@ module sag_port_exec
   end
 
   // Entry registers change at the end of this cycle
-  assign chg = fire_s || swap_now || frd_r || run_rd_r || (mode_r == EX_INIT);
+  assign chg = fire_s || swap_now || frd_r || run_rd_r || init_r;
+
+  assign seek_start = i_seek && (act_r || i_next_swap);
+  assign seek_done = !ds1_nxt[D_W-1] && !(rise_pend_nxt && dr1_nxt[D_W-1]) && b_val_r && !fire_s;
+
+  // Follow the mode transitions that the decodes tell apart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stepping_r <= 1'b0;
+      ready_r    <= 1'b1;
+      run_r      <= 1'b0;
+      init_r     <= 1'b0;
+      init2_r    <= 1'b0;
+    end else if (seek_start) begin
+      stepping_r <= 1'b0;
+      ready_r    <= 1'b0;
+      run_r      <= 1'b0;
+      init_r     <= 1'b0;
+      init2_r    <= 1'b0;
+    end else if (swap_now) begin
+      stepping_r <= 1'b1;
+      ready_r    <= 1'b1;
+      run_r      <= 1'b1;
+      init_r     <= 1'b0;
+      init2_r    <= 1'b0;
+    end else if (quiet_now) begin
+      stepping_r <= 1'b0;
+      ready_r    <= 1'b0;
+      run_r      <= 1'b0;
+      init_r     <= 1'b0;
+      init2_r    <= 1'b0;
+    end else begin
+      init_r  <= (mode_r == EX_FETCH) && (fcnt_r == 3'd4);
+      init2_r <= init_r;
+      if (init2_r) begin
+        stepping_r <= 1'b1;
+      end
+      if ((mode_r == EX_SEEK) && seek_done) begin
+        ready_r <= 1'b1;
+        run_r   <= 1'b1;
+      end
+    end
+  end
 
   // Sequence the modes, the lookup and the entry fetch
   always_ff @(posedge i_clk) begin
@@ -269,7 +340,7 @@ module sag_port_exec
       end
       run_req_r <= 1'b0;
 
-      if (i_seek && (act_r || i_next_swap)) begin
+      if (seek_start) begin
         mode_r    <= EX_WAIT;
         bit_r     <= 3'd2;
         run_req_r <= 1'b0;
@@ -327,7 +398,7 @@ module sag_port_exec
           EX_INIT:  mode_r <= EX_INIT2;
           EX_INIT2: mode_r <= EX_SEEK;
           EX_SEEK: begin
-            if (!ds1_nxt[D_W-1] && !(rise_pend_nxt && dr1_nxt[D_W-1]) && b_val_r && !fire_s) begin
+            if (seek_done) begin
               mode_r <= EX_RUN;
             end
           end
@@ -452,13 +523,13 @@ module sag_port_exec
       rise_pend_r <= ne0_r.rise && ne0_r.rise_ns >= i_next_pos1;
       ds1_r       <= D_W'(ne1_eff_r) - D_W'(i_next_pos1);
       dr1_r       <= D_W'(ne0_r.rise_ns) - D_W'(i_next_pos1);
-    end else if (mode_r == EX_INIT) begin
+    end else if (init_r) begin
       st_gate_r   <= cur_r.gate;
       st_hold_r   <= cur_r.hold || (cur_r.rise && cur_r.rise_ns <= q_r);
       rise_pend_r <= cur_r.rise && cur_r.rise_ns > q_r;
       ds0_r       <= D_W'(idx1_r == '0 ? CYCLE : {1'b0, n1_r.start_ns}) - D_W'(q_r);
       dr0_r       <= D_W'(cur_r.rise_ns) - D_W'(q_r);
-    end else if (mode_r == EX_INIT2) begin
+    end else if (init2_r) begin
       ds1_r <= ds0_r - D_W'(i_trav);
       dr1_r <= dr0_r - D_W'(i_trav);
     end else if (stepping) begin
@@ -526,7 +597,7 @@ module sag_port_exec
       o_hold        <= i_next_decided && new_hold;
       o_close_sched <= i_next_decided ? cs_pre : 16'hFFFF;
       o_close_other <= i_next_decided ? co_pre : 16'hFFFF;
-    end else if (mode_r != EX_RUN) begin
+    end else if (!run_r) begin
       // Hold the gates while seeking and report closed groups, so no frame starts on a stale
       // countdown
       o_close_sched <= '0;
@@ -539,9 +610,18 @@ module sag_port_exec
     end
   end
 
-  assign o_ready = (mode_r == EX_RUN) || (mode_r == EX_IDLE);
+  assign o_ready = ready_r;
 
 `ifndef SYNTHESIS
+  // Registered decodes match the mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stepping_r == ((mode_r == EX_RUN) || (mode_r == EX_SEEK)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r == ((mode_r == EX_RUN) || (mode_r == EX_IDLE)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r == (mode_r == EX_RUN));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r == (mode_r == EX_INIT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init2_r == (mode_r == EX_INIT2));
+
   // Countdown never passes an event while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(a_s[D_W-1] && !a_val_r));
