@@ -10,12 +10,12 @@
       case (p)
         0: begin g_port[0].u_qm.clear(); g_port[0].u_parser.clear(); g_port[0].u_mm.reset_state(); end
         1: begin g_port[1].u_qm.clear(); g_port[1].u_parser.clear(); g_port[1].u_mm.reset_state(); end
-        2: begin g_port[2].u_qm.clear(); g_port[2].u_parser.clear(); g_port[2].u_mm.reset_state(); end
-        3: begin g_port[3].u_qm.clear(); g_port[3].u_parser.clear(); g_port[3].u_mm.reset_state(); end
-        4: begin g_port[4].u_qm.clear(); g_port[4].u_parser.clear(); g_port[4].u_mm.reset_state(); end
-        5: begin g_port[5].u_qm.clear(); g_port[5].u_parser.clear(); g_port[5].u_mm.reset_state(); end
-        6: begin g_port[6].u_qm.clear(); g_port[6].u_parser.clear(); g_port[6].u_mm.reset_state(); end
-        default: begin g_port[7].u_qm.clear(); g_port[7].u_parser.clear(); g_port[7].u_mm.reset_state(); end
+        2: begin g_port[PORT_ARM[2]].u_qm.clear(); g_port[PORT_ARM[2]].u_parser.clear(); g_port[PORT_ARM[2]].u_mm.reset_state(); end
+        3: begin g_port[PORT_ARM[3]].u_qm.clear(); g_port[PORT_ARM[3]].u_parser.clear(); g_port[PORT_ARM[3]].u_mm.reset_state(); end
+        4: begin g_port[PORT_ARM[4]].u_qm.clear(); g_port[PORT_ARM[4]].u_parser.clear(); g_port[PORT_ARM[4]].u_mm.reset_state(); end
+        5: begin g_port[PORT_ARM[5]].u_qm.clear(); g_port[PORT_ARM[5]].u_parser.clear(); g_port[PORT_ARM[5]].u_mm.reset_state(); end
+        6: begin g_port[PORT_ARM[6]].u_qm.clear(); g_port[PORT_ARM[6]].u_parser.clear(); g_port[PORT_ARM[6]].u_mm.reset_state(); end
+        default: begin g_port[PORT_ARM[7]].u_qm.clear(); g_port[PORT_ARM[7]].u_parser.clear(); g_port[PORT_ARM[7]].u_mm.reset_state(); end
       endcase
     end
     repeat (cycles) @(negedge clk);
@@ -50,8 +50,9 @@
       A_HOLDOVER: model.cfg.holdover = data;
       A_BLOCK_THRESHOLD: model.cfg.block_threshold = data[7:0];
       default: begin
-        if (addr >= A_PORT_CFG && addr < A_PORT_CFG + 32) model.cfg.port_cfg[p] = data;
-        if (addr >= A_LOAD_CEILING && addr < A_LOAD_CEILING + 32)
+        // Registers of ports at or above PORTS ignore writes
+        if (addr >= A_PORT_CFG && addr < A_PORT_CFG + 32 && p < PORTS) model.cfg.port_cfg[p] = data;
+        if (addr >= A_LOAD_CEILING && addr < A_LOAD_CEILING + 32 && p < PORTS)
           model.cfg.load_ceiling[p] = data[SLOT_W-1:0];
       end
     endcase

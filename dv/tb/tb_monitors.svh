@@ -61,6 +61,14 @@
   longint      worst_start_delay;
   int          mm_seen[PORTS];
 
+  // Counters of the port models, by port
+  int unsigned model_discards[PORTS];
+  int unsigned model_late[PORTS];
+  int unsigned model_bad_pops[PORTS];
+  int unsigned model_pops[PORTS];
+  int unsigned model_mm_errors[PORTS];
+  int unsigned model_preemptions[PORTS];
+
   // Filter expectation state
   int unsigned violations[STREAMS];
   bit          blocked[STREAMS];
@@ -725,12 +733,12 @@
       case (e)
         0: g_port[0].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[0]);
         1: g_port[1].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[1]);
-        2: g_port[2].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[2]);
-        3: g_port[3].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[3]);
-        4: g_port[4].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[4]);
-        5: g_port[5].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[5]);
-        6: g_port[6].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[6]);
-        default: g_port[7].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[7]);
+        2: g_port[PORT_ARM[2]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[2]);
+        3: g_port[PORT_ARM[3]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[3]);
+        4: g_port[PORT_ARM[4]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[4]);
+        5: g_port[PORT_ARM[5]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[5]);
+        6: g_port[PORT_ARM[6]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[6]);
+        default: g_port[PORT_ARM[7]].u_qm.schedule(rsp.cls, req.len, req.handle, n, rsp.elig[7]);
       endcase
     end
   endfunction
@@ -738,6 +746,13 @@
   initial response_latency = -1;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_response
+    assign model_discards[p] = g_port[p].u_qm.discards;
+    assign model_late[p] = g_port[p].u_qm.late_frames;
+    assign model_bad_pops[p] = g_port[p].u_qm.bad_pops;
+    assign model_pops[p] = g_port[p].u_qm.pops;
+    assign model_mm_errors[p] = g_port[p].u_mm.protocol_errors;
+    assign model_preemptions[p] = g_port[p].u_mm.preemptions;
+
     always @(posedge clk) begin
       if (rst_n && flt_rsp_valid[p]) begin
         if (responded[p] >= g_port[p].u_parser.accepted.size()) begin
@@ -789,23 +804,23 @@
     case (p)
       0: scheduled = g_port[0].u_qm.popped[pop_index].scheduled;
       1: scheduled = g_port[1].u_qm.popped[pop_index].scheduled;
-      2: scheduled = g_port[2].u_qm.popped[pop_index].scheduled;
-      3: scheduled = g_port[3].u_qm.popped[pop_index].scheduled;
-      4: scheduled = g_port[4].u_qm.popped[pop_index].scheduled;
-      5: scheduled = g_port[5].u_qm.popped[pop_index].scheduled;
-      6: scheduled = g_port[6].u_qm.popped[pop_index].scheduled;
-      default: scheduled = g_port[7].u_qm.popped[pop_index].scheduled;
+      2: scheduled = g_port[PORT_ARM[2]].u_qm.popped[pop_index].scheduled;
+      3: scheduled = g_port[PORT_ARM[3]].u_qm.popped[pop_index].scheduled;
+      4: scheduled = g_port[PORT_ARM[4]].u_qm.popped[pop_index].scheduled;
+      5: scheduled = g_port[PORT_ARM[5]].u_qm.popped[pop_index].scheduled;
+      6: scheduled = g_port[PORT_ARM[6]].u_qm.popped[pop_index].scheduled;
+      default: scheduled = g_port[PORT_ARM[7]].u_qm.popped[pop_index].scheduled;
     endcase
     if (!scheduled) return;
     case (p)
       0: begin stream = g_port[0].u_qm.popped[pop_index].stream; n = g_port[0].u_qm.popped[pop_index].instance_index; end
       1: begin stream = g_port[1].u_qm.popped[pop_index].stream; n = g_port[1].u_qm.popped[pop_index].instance_index; end
-      2: begin stream = g_port[2].u_qm.popped[pop_index].stream; n = g_port[2].u_qm.popped[pop_index].instance_index; end
-      3: begin stream = g_port[3].u_qm.popped[pop_index].stream; n = g_port[3].u_qm.popped[pop_index].instance_index; end
-      4: begin stream = g_port[4].u_qm.popped[pop_index].stream; n = g_port[4].u_qm.popped[pop_index].instance_index; end
-      5: begin stream = g_port[5].u_qm.popped[pop_index].stream; n = g_port[5].u_qm.popped[pop_index].instance_index; end
-      6: begin stream = g_port[6].u_qm.popped[pop_index].stream; n = g_port[6].u_qm.popped[pop_index].instance_index; end
-      default: begin stream = g_port[7].u_qm.popped[pop_index].stream; n = g_port[7].u_qm.popped[pop_index].instance_index; end
+      2: begin stream = g_port[PORT_ARM[2]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[2]].u_qm.popped[pop_index].instance_index; end
+      3: begin stream = g_port[PORT_ARM[3]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[3]].u_qm.popped[pop_index].instance_index; end
+      4: begin stream = g_port[PORT_ARM[4]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[4]].u_qm.popped[pop_index].instance_index; end
+      5: begin stream = g_port[PORT_ARM[5]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[5]].u_qm.popped[pop_index].instance_index; end
+      6: begin stream = g_port[PORT_ARM[6]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[6]].u_qm.popped[pop_index].instance_index; end
+      default: begin stream = g_port[PORT_ARM[7]].u_qm.popped[pop_index].stream; n = g_port[PORT_ARM[7]].u_qm.popped[pop_index].instance_index; end
     endcase
     wire_checked++;
     if (!express) begin
@@ -831,19 +846,12 @@
     int unsigned late = 0;
     int unsigned bad_pops = 0;
     int unsigned mm_errors = 0;
-    discards += g_port[0].u_qm.discards + g_port[1].u_qm.discards + g_port[2].u_qm.discards
-        + g_port[3].u_qm.discards + g_port[4].u_qm.discards + g_port[5].u_qm.discards
-        + g_port[6].u_qm.discards + g_port[7].u_qm.discards;
-    late += g_port[0].u_qm.late_frames + g_port[1].u_qm.late_frames + g_port[2].u_qm.late_frames
-        + g_port[3].u_qm.late_frames + g_port[4].u_qm.late_frames + g_port[5].u_qm.late_frames
-        + g_port[6].u_qm.late_frames + g_port[7].u_qm.late_frames;
-    bad_pops += g_port[0].u_qm.bad_pops + g_port[1].u_qm.bad_pops + g_port[2].u_qm.bad_pops
-        + g_port[3].u_qm.bad_pops + g_port[4].u_qm.bad_pops + g_port[5].u_qm.bad_pops
-        + g_port[6].u_qm.bad_pops + g_port[7].u_qm.bad_pops;
-    mm_errors += g_port[0].u_mm.protocol_errors + g_port[1].u_mm.protocol_errors
-        + g_port[2].u_mm.protocol_errors + g_port[3].u_mm.protocol_errors
-        + g_port[4].u_mm.protocol_errors + g_port[5].u_mm.protocol_errors
-        + g_port[6].u_mm.protocol_errors + g_port[7].u_mm.protocol_errors;
+    for (int p = 0; p < PORTS; p++) begin
+      discards += model_discards[p];
+      late += model_late[p];
+      bad_pops += model_bad_pops[p];
+      mm_errors += model_mm_errors[p];
+    end
     note($sformatf("monitors: %0d cycles checked, %0d gate and %0d slot mismatches, %0d responses",
                    gate_checks, gate_mismatches, slot_mismatches, responses));
     note($sformatf("switches: %0d by the block, %0d cycles against the boundary rule", dut_switches,

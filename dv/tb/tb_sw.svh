@@ -217,7 +217,7 @@ class sw_layer;
       if (model.last_gen != gen_before) fail("model moved LAST_GEN on a rejection");
     end
     if (expected.accept && mode == MODE_FULL)
-      for (int w = 0; w < STREAMS / 32; w++)
+      for (int w = 0; w < (STREAMS + 31) / 32; w++)
         sw_expect(A_UNPLACED + 16'(4 * w), '1, expected.unplaced[32*w+:32], $sformatf(
                   "UNPLACED[%0d]", w));
     sw_check_counts(expected.accept);

@@ -2,17 +2,26 @@
 
 `timescale 1ps/1ps
 
-module tb_top;
+module tb_top #(
+  parameter int unsigned PORTS = 8,
+  parameter int unsigned STREAMS = 256
+);
   import sag_pkg::*;
   import sag_ref_pkg::*;
 
-  localparam int unsigned PORTS = 8;
-  localparam int unsigned STREAMS = 256;
   localparam time CLOCK_PERIOD = 1876;
   localparam int unsigned RESYNC_CYCLES = 64;
   localparam int unsigned RESYNC_SLACK = 4;
   localparam int unsigned TWO_SLOT_CYCLES = 273;
   localparam logic [127:0] NS_PER_SEC_W = 128'd1_000_000_000;
+  localparam logic [7:0] PORT_MASK = 8'((1 << PORTS) - 1);
+
+  // Port model for a port named by a constant. A port at or above PORTS folds onto one that
+  // exists, so that every test compiles at the reduced size. Such a case arm is never taken,
+  // but a test that names such a port directly is only valid at full size.
+  localparam int unsigned PORT_ARM[8] = '{
+      0, 1, 2 % PORTS, 3 % PORTS, 4 % PORTS, 5 % PORTS, 6 % PORTS, 7 % PORTS
+  };
 
   // Clock and reset
   logic clk = 0;

@@ -78,7 +78,7 @@ class commit_suite extends sw_layer;
     sag_list l;
     commit_result_t r;
     ct_begin("commit_one_stream");
-    l = ct_single(5, 16'h0042, 8'h08, 0, 1000, 200, 4, 100_000, 2000);
+    l = ct_single(5, 16'h0042, 8'(1 << (3 % PORTS)), 0, 1000, 200, 4, 100_000, 2000);
     sw_load_list(l);
     sw_check_window();
     sw_commit_next(MODE_FULL, 0, r);
@@ -86,6 +86,54 @@ class commit_suite extends sw_layer;
     sw_compare_shadow();
     sw_wait_switch();
     sw_check_active();
+  endtask
+
+  // Ingress port and egress mask bit at PORTS, each rejected while a list is active
+  task ct_port_range();
+    sag_list base;
+    sag_list l;
+    int unsigned opens;
+    ct_begin("port_range_fault");
+    if (PORTS >= PORTS_MAX) begin
+      fail($sformatf("F_PORT_RANGE needs fewer than %0d ports", PORTS_MAX));
+      return;
+    end
+
+    // Accept and switch to one stream each way
+    base = new();
+    base.set_stream(2, 16'h0051, 8'h02, 0, 7, 1000, 200, 4, 100_000, sag_list_gen::bound_for(
+                    200, 1000, sw_cfg, 2000));
+    base.set_stream(5, 16'h0052, 8'h01, 1, 6, 500, 128, 2, 50_000, sag_list_gen::bound_for(
+                    128, 500, sw_cfg, 2000));
+    sw_load_list(base);
+    sw_commit_switch(MODE_FULL, 0);
+    opens = window_opens;
+
+    // Reject an ingress port at PORTS
+    l = base.copy();
+    l.words[5][0][26:24] = 3'(PORTS);
+    sw_load_list(l);
+    ct_reject_next(MODE_FULL, 0, F_PORT_RANGE, 5, $sformatf("ingress port %0d", PORTS));
+
+    // Reject an egress mask bit at PORTS beside a legal one
+    l = base.copy();
+    l.words[2][0][16+PORTS] = 1'b1;
+    sw_load_list(l);
+    ct_reject_next(MODE_FULL, 0, F_PORT_RANGE, 2, $sformatf("egress mask bit %0d", PORTS));
+
+    // Let the gate monitor check both ports against the kept lists for over a millisecond
+    wait_cycles(600_000);
+    note($sformatf("%0d windows opened after the rejections", window_opens - opens));
+    if (window_opens - opens < 3) fail("kept lists opened fewer than three windows");
+
+    // Accept a legal list with stream 2 moved
+    l = base.copy();
+    l.words[2][2][22:0] = 23'd300_000;
+    sw_load_list(l);
+    sw_commit_switch(MODE_FULL, 0);
+    opens = window_opens;
+    wait_cycles(600_000);
+    if (window_opens == opens) fail("new list opened no windows");
   endtask
 
   // Change time long past: the switch is late, at the first boundary after acceptance
@@ -642,6 +690,7 @@ task automatic commit_dispatch(input string name, output bit found);
   found = 1;
   case (name)
     "commit_one_stream": suite.ct_one_stream();
+    "port_range_fault": suite.ct_port_range();
     "commit_full_dense": suite.ct_full_dense();
     "commit_change_past": suite.ct_change_past(1);
     "commit_change_zero": suite.ct_change_past(0);

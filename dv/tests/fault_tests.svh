@@ -91,12 +91,12 @@
     case (e)
       0: for (int i = 0; i < g_port[0].u_qm.popped.size(); i++) if (g_port[0].u_qm.popped[i].scheduled && g_port[0].u_qm.popped[i].stream == stream && g_port[0].u_qm.popped[i].instance_index == n && g_port[0].u_qm.pop_cycles[i] >= after) count++;
       1: for (int i = 0; i < g_port[1].u_qm.popped.size(); i++) if (g_port[1].u_qm.popped[i].scheduled && g_port[1].u_qm.popped[i].stream == stream && g_port[1].u_qm.popped[i].instance_index == n && g_port[1].u_qm.pop_cycles[i] >= after) count++;
-      2: for (int i = 0; i < g_port[2].u_qm.popped.size(); i++) if (g_port[2].u_qm.popped[i].scheduled && g_port[2].u_qm.popped[i].stream == stream && g_port[2].u_qm.popped[i].instance_index == n && g_port[2].u_qm.pop_cycles[i] >= after) count++;
-      3: for (int i = 0; i < g_port[3].u_qm.popped.size(); i++) if (g_port[3].u_qm.popped[i].scheduled && g_port[3].u_qm.popped[i].stream == stream && g_port[3].u_qm.popped[i].instance_index == n && g_port[3].u_qm.pop_cycles[i] >= after) count++;
-      4: for (int i = 0; i < g_port[4].u_qm.popped.size(); i++) if (g_port[4].u_qm.popped[i].scheduled && g_port[4].u_qm.popped[i].stream == stream && g_port[4].u_qm.popped[i].instance_index == n && g_port[4].u_qm.pop_cycles[i] >= after) count++;
-      5: for (int i = 0; i < g_port[5].u_qm.popped.size(); i++) if (g_port[5].u_qm.popped[i].scheduled && g_port[5].u_qm.popped[i].stream == stream && g_port[5].u_qm.popped[i].instance_index == n && g_port[5].u_qm.pop_cycles[i] >= after) count++;
-      6: for (int i = 0; i < g_port[6].u_qm.popped.size(); i++) if (g_port[6].u_qm.popped[i].scheduled && g_port[6].u_qm.popped[i].stream == stream && g_port[6].u_qm.popped[i].instance_index == n && g_port[6].u_qm.pop_cycles[i] >= after) count++;
-      default: for (int i = 0; i < g_port[7].u_qm.popped.size(); i++) if (g_port[7].u_qm.popped[i].scheduled && g_port[7].u_qm.popped[i].stream == stream && g_port[7].u_qm.popped[i].instance_index == n && g_port[7].u_qm.pop_cycles[i] >= after) count++;
+      2: for (int i = 0; i < g_port[PORT_ARM[2]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[2]].u_qm.popped[i].scheduled && g_port[PORT_ARM[2]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[2]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[2]].u_qm.pop_cycles[i] >= after) count++;
+      3: for (int i = 0; i < g_port[PORT_ARM[3]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[3]].u_qm.popped[i].scheduled && g_port[PORT_ARM[3]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[3]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[3]].u_qm.pop_cycles[i] >= after) count++;
+      4: for (int i = 0; i < g_port[PORT_ARM[4]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[4]].u_qm.popped[i].scheduled && g_port[PORT_ARM[4]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[4]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[4]].u_qm.pop_cycles[i] >= after) count++;
+      5: for (int i = 0; i < g_port[PORT_ARM[5]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[5]].u_qm.popped[i].scheduled && g_port[PORT_ARM[5]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[5]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[5]].u_qm.pop_cycles[i] >= after) count++;
+      6: for (int i = 0; i < g_port[PORT_ARM[6]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[6]].u_qm.popped[i].scheduled && g_port[PORT_ARM[6]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[6]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[6]].u_qm.pop_cycles[i] >= after) count++;
+      default: for (int i = 0; i < g_port[PORT_ARM[7]].u_qm.popped.size(); i++) if (g_port[PORT_ARM[7]].u_qm.popped[i].scheduled && g_port[PORT_ARM[7]].u_qm.popped[i].stream == stream && g_port[PORT_ARM[7]].u_qm.popped[i].instance_index == n && g_port[PORT_ARM[7]].u_qm.pop_cycles[i] >= after) count++;
     endcase
     return count;
   endfunction
@@ -105,19 +105,19 @@
     case (e)
       0: return g_port[0].u_qm.discards;
       1: return g_port[1].u_qm.discards;
-      2: return g_port[2].u_qm.discards;
-      3: return g_port[3].u_qm.discards;
-      4: return g_port[4].u_qm.discards;
-      5: return g_port[5].u_qm.discards;
-      6: return g_port[6].u_qm.discards;
-      default: return g_port[7].u_qm.discards;
+      2: return g_port[PORT_ARM[2]].u_qm.discards;
+      3: return g_port[PORT_ARM[3]].u_qm.discards;
+      4: return g_port[PORT_ARM[4]].u_qm.discards;
+      5: return g_port[PORT_ARM[5]].u_qm.discards;
+      6: return g_port[PORT_ARM[6]].u_qm.discards;
+      default: return g_port[PORT_ARM[7]].u_qm.discards;
     endcase
   endfunction
 
   function automatic int unsigned late_total();
-    return g_port[0].u_qm.late_frames + g_port[1].u_qm.late_frames + g_port[2].u_qm.late_frames
-        + g_port[3].u_qm.late_frames + g_port[4].u_qm.late_frames + g_port[5].u_qm.late_frames
-        + g_port[6].u_qm.late_frames + g_port[7].u_qm.late_frames;
+    int unsigned total = 0;
+    for (int p = 0; p < PORTS; p++) total += model_late[p];
+    return total;
   endfunction
 
   // Last preemptable start before an instant on port p, in ns before it
@@ -139,29 +139,29 @@
   task automatic keep_port_full(int p, bit on);
     for (int c = 0; c < 6; c++) begin
       case (p)
-        4: g_port[4].u_qm.keep_full[c] = on;
-        5: g_port[5].u_qm.keep_full[c] = on;
-        6: g_port[6].u_qm.keep_full[c] = on;
-        default: g_port[7].u_qm.keep_full[c] = on;
+        4: g_port[PORT_ARM[4]].u_qm.keep_full[c] = on;
+        5: g_port[PORT_ARM[5]].u_qm.keep_full[c] = on;
+        6: g_port[PORT_ARM[6]].u_qm.keep_full[c] = on;
+        default: g_port[PORT_ARM[7]].u_qm.keep_full[c] = on;
       endcase
     end
     if (on) return;
     case (p)
       4: begin
-        wait (g_port[4].u_mm.o_pre_busy === 1'b1 && g_port[4].u_mm.fragment_end_ps > g_port[4].u_mm.cycle * 1876 + 20_000);
-        foreach (g_port[4].u_qm.queues[c]) if (c < 6) g_port[4].u_qm.queues[c].delete();
+        wait (g_port[PORT_ARM[4]].u_mm.o_pre_busy === 1'b1 && g_port[PORT_ARM[4]].u_mm.fragment_end_ps > g_port[PORT_ARM[4]].u_mm.cycle * 1876 + 20_000);
+        foreach (g_port[PORT_ARM[4]].u_qm.queues[c]) if (c < 6) g_port[PORT_ARM[4]].u_qm.queues[c].delete();
       end
       5: begin
-        wait (g_port[5].u_mm.o_pre_busy === 1'b1 && g_port[5].u_mm.fragment_end_ps > g_port[5].u_mm.cycle * 1876 + 20_000);
-        foreach (g_port[5].u_qm.queues[c]) if (c < 6) g_port[5].u_qm.queues[c].delete();
+        wait (g_port[PORT_ARM[5]].u_mm.o_pre_busy === 1'b1 && g_port[PORT_ARM[5]].u_mm.fragment_end_ps > g_port[PORT_ARM[5]].u_mm.cycle * 1876 + 20_000);
+        foreach (g_port[PORT_ARM[5]].u_qm.queues[c]) if (c < 6) g_port[PORT_ARM[5]].u_qm.queues[c].delete();
       end
       6: begin
-        wait (g_port[6].u_mm.o_pre_busy === 1'b1 && g_port[6].u_mm.fragment_end_ps > g_port[6].u_mm.cycle * 1876 + 20_000);
-        foreach (g_port[6].u_qm.queues[c]) if (c < 6) g_port[6].u_qm.queues[c].delete();
+        wait (g_port[PORT_ARM[6]].u_mm.o_pre_busy === 1'b1 && g_port[PORT_ARM[6]].u_mm.fragment_end_ps > g_port[PORT_ARM[6]].u_mm.cycle * 1876 + 20_000);
+        foreach (g_port[PORT_ARM[6]].u_qm.queues[c]) if (c < 6) g_port[PORT_ARM[6]].u_qm.queues[c].delete();
       end
       default: begin
-        wait (g_port[7].u_mm.o_pre_busy === 1'b1 && g_port[7].u_mm.fragment_end_ps > g_port[7].u_mm.cycle * 1876 + 20_000);
-        foreach (g_port[7].u_qm.queues[c]) if (c < 6) g_port[7].u_qm.queues[c].delete();
+        wait (g_port[PORT_ARM[7]].u_mm.o_pre_busy === 1'b1 && g_port[PORT_ARM[7]].u_mm.fragment_end_ps > g_port[PORT_ARM[7]].u_mm.cycle * 1876 + 20_000);
+        foreach (g_port[PORT_ARM[7]].u_qm.queues[c]) if (c < 6) g_port[PORT_ARM[7]].u_qm.queues[c].delete();
       end
     endcase
   endtask
@@ -336,7 +336,7 @@
       case (j % INFLIGHT_PORTS)
         0: g_port[0].u_parser.send(req, k, 0);
         1: g_port[1].u_parser.send(req, k, 0);
-        default: g_port[2].u_parser.send(req, k, 0);
+        default: g_port[PORT_ARM[2]].u_parser.send(req, k, 0);
       endcase
     end
     frames_sent += INFLIGHT_STREAMS;

@@ -129,22 +129,22 @@
         case (p)
           0: pop_index = g_port[0].u_mm.starts[i].pop_index;
           1: pop_index = g_port[1].u_mm.starts[i].pop_index;
-          2: pop_index = g_port[2].u_mm.starts[i].pop_index;
-          3: pop_index = g_port[3].u_mm.starts[i].pop_index;
-          4: pop_index = g_port[4].u_mm.starts[i].pop_index;
-          5: pop_index = g_port[5].u_mm.starts[i].pop_index;
-          6: pop_index = g_port[6].u_mm.starts[i].pop_index;
-          default: pop_index = g_port[7].u_mm.starts[i].pop_index;
+          2: pop_index = g_port[PORT_ARM[2]].u_mm.starts[i].pop_index;
+          3: pop_index = g_port[PORT_ARM[3]].u_mm.starts[i].pop_index;
+          4: pop_index = g_port[PORT_ARM[4]].u_mm.starts[i].pop_index;
+          5: pop_index = g_port[PORT_ARM[5]].u_mm.starts[i].pop_index;
+          6: pop_index = g_port[PORT_ARM[6]].u_mm.starts[i].pop_index;
+          default: pop_index = g_port[PORT_ARM[7]].u_mm.starts[i].pop_index;
         endcase
         case (p)
           0: stream = g_port[0].u_qm.popped[pop_index].scheduled ? g_port[0].u_qm.popped[pop_index].stream : -1;
           1: stream = g_port[1].u_qm.popped[pop_index].scheduled ? g_port[1].u_qm.popped[pop_index].stream : -1;
-          2: stream = g_port[2].u_qm.popped[pop_index].scheduled ? g_port[2].u_qm.popped[pop_index].stream : -1;
-          3: stream = g_port[3].u_qm.popped[pop_index].scheduled ? g_port[3].u_qm.popped[pop_index].stream : -1;
-          4: stream = g_port[4].u_qm.popped[pop_index].scheduled ? g_port[4].u_qm.popped[pop_index].stream : -1;
-          5: stream = g_port[5].u_qm.popped[pop_index].scheduled ? g_port[5].u_qm.popped[pop_index].stream : -1;
-          6: stream = g_port[6].u_qm.popped[pop_index].scheduled ? g_port[6].u_qm.popped[pop_index].stream : -1;
-          default: stream = g_port[7].u_qm.popped[pop_index].scheduled ? g_port[7].u_qm.popped[pop_index].stream : -1;
+          2: stream = g_port[PORT_ARM[2]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[2]].u_qm.popped[pop_index].stream : -1;
+          3: stream = g_port[PORT_ARM[3]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[3]].u_qm.popped[pop_index].stream : -1;
+          4: stream = g_port[PORT_ARM[4]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[4]].u_qm.popped[pop_index].stream : -1;
+          5: stream = g_port[PORT_ARM[5]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[5]].u_qm.popped[pop_index].stream : -1;
+          6: stream = g_port[PORT_ARM[6]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[6]].u_qm.popped[pop_index].stream : -1;
+          default: stream = g_port[PORT_ARM[7]].u_qm.popped[pop_index].scheduled ? g_port[PORT_ARM[7]].u_qm.popped[pop_index].stream : -1;
         endcase
         if (stream >= 0 && healthy[stream]) count++;
       end
@@ -202,9 +202,9 @@
     s = decode(first.words[target][0], first.words[target][1], first.words[target][2],
                first.words[target][3]);
     case (kind)
-      BABBLE_OWN: g_port[BABBLE_PORT].u_parser.babble(1, 1, target, s.cls, 64);
-      BABBLE_FOREIGN: g_port[BABBLE_PORT].u_parser.babble(1, 1, target, s.cls, 64);
-      default: g_port[BABBLE_PORT].u_parser.babble(1, 0, 0, 7, 64);
+      BABBLE_OWN: g_port[PORT_ARM[BABBLE_PORT]].u_parser.babble(1, 1, target, s.cls, 64);
+      BABBLE_FOREIGN: g_port[PORT_ARM[BABBLE_PORT]].u_parser.babble(1, 1, target, s.cls, 64);
+      default: g_port[PORT_ARM[BABBLE_PORT]].u_parser.babble(1, 0, 0, 7, 64);
     endcase
     note($sformatf("port %0d babbling, stream %0d with ingress %0d targeted", BABBLE_PORT,
                    kind == BABBLE_UNMATCHED ? -1 : int'(target), s.ingress));
@@ -237,13 +237,13 @@
 
     // Babble past the switch, then let the last windows pass
     wait_until_ns(finish);
-    g_port[BABBLE_PORT].u_parser.babble(0, 0, 0, 0, 64);
+    g_port[PORT_ARM[BABBLE_PORT]].u_parser.babble(0, 0, 0, 0, 64);
     wait_until_ns(finish + 128'd200_000);
 
     // Results
     starts = healthy_starts(healthy);
     note($sformatf("babbler sent %0d frames, %0d responses, reasons: %0d unmatched, %0d wrong port, %0d gate closed, %0d blocked",
-                   g_port[BABBLE_PORT].u_parser.babble_sent, responses, reason_seen[R_UNMATCHED],
+                   g_port[PORT_ARM[BABBLE_PORT]].u_parser.babble_sent, responses, reason_seen[R_UNMATCHED],
                    reason_seen[R_WRONG_PORT], reason_seen[R_GATE_CLOSED], reason_seen[R_BLOCKED]));
     note($sformatf("healthy streams: %0d scheduled starts of %0d expected, worst start %0d ns after the window start",
                    starts, expected, worst_start_delay));

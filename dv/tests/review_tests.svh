@@ -6,9 +6,9 @@
   // Pops of one stream on port 2 after a cycle
   function automatic int unsigned stream_pops_port2(int stream, longint after);
     int unsigned count = 0;
-    for (int i = 0; i < g_port[2].u_qm.popped.size(); i++)
-      if (g_port[2].u_qm.popped[i].scheduled && g_port[2].u_qm.popped[i].stream == stream
-          && g_port[2].u_qm.pop_cycles[i] >= after)
+    for (int i = 0; i < g_port[PORT_ARM[2]].u_qm.popped.size(); i++)
+      if (g_port[PORT_ARM[2]].u_qm.popped[i].scheduled && g_port[PORT_ARM[2]].u_qm.popped[i].stream == stream
+          && g_port[PORT_ARM[2]].u_qm.pop_cycles[i] >= after)
         count++;
     return count;
   endfunction
@@ -88,14 +88,14 @@
 
     // Only Y and Z on the wire, W discarded by the queue manager
     allow_discards = 1;
-    note($sformatf("port 2: %0d pops, %0d discards, %0d skipped", g_port[2].u_qm.pops,
-                   g_port[2].u_qm.discards, g_port[2].u_qm.skipped));
+    note($sformatf("port 2: %0d pops, %0d discards, %0d skipped", g_port[PORT_ARM[2]].u_qm.pops,
+                   g_port[PORT_ARM[2]].u_qm.discards, g_port[PORT_ARM[2]].u_qm.skipped));
     check(stream_pops_port2(0, 0) == 0, "stranded frame of X started");
     check(stream_pops_port2(2, 0) == 0, "frame of W started after its window was skipped");
     check(stream_pops_port2(1, switch_at) == 1, "Y did not start after the switch");
     check(stream_pops_port2(3, switch_at) == 1, "Z did not start after the step");
-    check(g_port[2].u_qm.discards == 1, $sformatf("%0d discards on port 2, expected 1",
-                                                  g_port[2].u_qm.discards));
+    check(g_port[PORT_ARM[2]].u_qm.discards == 1, $sformatf("%0d discards on port 2, expected 1",
+                                                  g_port[PORT_ARM[2]].u_qm.discards));
     expect_starts(2, "Y and Z");
   endtask
 
@@ -111,13 +111,13 @@
     bench_write(A_IRQ_STATUS, 32'h3F);
 
     // Port 3 babbles stream 5 while port 1 sends it on time
-    g_port[3].u_parser.babble(1, 1, 5, 7, 64);
+    g_port[PORT_ARM[3]].u_parser.babble(1, 1, 5, 7, 64);
     start_frames(5, 1, 3);
     wait_cycles(3 * 500_000 * 1000 / 1876 + 40_000);
-    g_port[3].u_parser.babble(0, 1, 5, 7, 64);
+    g_port[PORT_ARM[3]].u_parser.babble(0, 1, 5, 7, 64);
     wait_cycles(2_000);
     note($sformatf("babbler sent %0d frames, %0d wrong-port drops, stream 5 passed %0d",
-                   g_port[3].u_parser.babble_sent, counters[5][R_WRONG_PORT-1], counters[5][0]));
+                   g_port[PORT_ARM[3]].u_parser.babble_sent, counters[5][R_WRONG_PORT-1], counters[5][0]));
 
     check(counters[5][R_WRONG_PORT-1] > 16, "too few wrong-port frames to reach the threshold");
     check(counters[5][0] == frames_sent, $sformatf("stream 5 passed %0d of %0d", counters[5][0],
@@ -200,11 +200,11 @@
     send_frame(0, 1, 7, 64, boundary + 128'(offset_for_slot(14, 64)), 0);
     wait_until_ns(boundary - 128'd1000);
     note("queueing a 1522-byte class 5 express frame on port 2");
-    g_port[2].u_qm.push(5, 1522);
+    g_port[PORT_ARM[2]].u_qm.push(5, 1522);
     wait_until_ns(boundary + 128'd30_000);
 
-    for (int i = 0; i < g_port[2].u_qm.popped.size(); i++)
-      if (g_port[2].u_qm.popped[i].cls == 5) pop_cycle = g_port[2].u_qm.pop_cycles[i];
+    for (int i = 0; i < g_port[PORT_ARM[2]].u_qm.popped.size(); i++)
+      if (g_port[PORT_ARM[2]].u_qm.popped[i].cls == 5) pop_cycle = g_port[PORT_ARM[2]].u_qm.pop_cycles[i];
     check(pop_cycle >= 0, "class 5 frame never started");
     if (pop_cycle >= 0) begin
       pop_ns = ns_at(pop_cycle);
@@ -284,7 +284,7 @@
     // At the minimum, with the queue managers on the same guard
     bench_write(A_START_GUARD, MIN_START_GUARD);
     g_port[1].u_qm.guard_ns = MIN_START_GUARD;
-    g_port[2].u_qm.guard_ns = MIN_START_GUARD;
+    g_port[PORT_ARM[2]].u_qm.guard_ns = MIN_START_GUARD;
     foreach (sizes[i])
       load_stream(i, 600 + i, 8'h1 << (i + 1), 0, 7, 4000, sizes[i], 1,
                   aligned_offset(sizes[i], 40_000 + 50_000 * i), bound_for(sizes[i], 0));

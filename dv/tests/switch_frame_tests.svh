@@ -68,8 +68,8 @@
     check(stream_pops_port2(0, switch_cycle) == 1, "A did not start after the switch");
     check(stream_pops_port2(1, switch_cycle) == 1, "B did not start after the switch");
     check(stream_pops_port2(2, 0) == 0, "C started");
-    note($sformatf("port 2: %0d pops, %0d discards, %0d late", g_port[2].u_qm.pops,
-                   g_port[2].u_qm.discards, g_port[2].u_qm.late_frames));
+    note($sformatf("port 2: %0d pops, %0d discards, %0d late", g_port[PORT_ARM[2]].u_qm.pops,
+                   g_port[PORT_ARM[2]].u_qm.discards, g_port[PORT_ARM[2]].u_qm.late_frames));
     expect_starts(2, "A and B");
     for (int i = 0; i < 3; i++) expect_stream_counters(i, "after the switch");
   endtask

@@ -5,12 +5,12 @@
     case (p)
       0: return g_port[0].u_mm.starts.size();
       1: return g_port[1].u_mm.starts.size();
-      2: return g_port[2].u_mm.starts.size();
-      3: return g_port[3].u_mm.starts.size();
-      4: return g_port[4].u_mm.starts.size();
-      5: return g_port[5].u_mm.starts.size();
-      6: return g_port[6].u_mm.starts.size();
-      default: return g_port[7].u_mm.starts.size();
+      2: return g_port[PORT_ARM[2]].u_mm.starts.size();
+      3: return g_port[PORT_ARM[3]].u_mm.starts.size();
+      4: return g_port[PORT_ARM[4]].u_mm.starts.size();
+      5: return g_port[PORT_ARM[5]].u_mm.starts.size();
+      6: return g_port[PORT_ARM[6]].u_mm.starts.size();
+      default: return g_port[PORT_ARM[7]].u_mm.starts.size();
     endcase
   endfunction
 
@@ -31,40 +31,40 @@
         scheduled = g_port[1].u_qm.popped[g_port[1].u_mm.starts[i].pop_index].scheduled;
       end
       2: begin
-        k = g_port[2].u_mm.starts[i].cycle;
-        bytes = g_port[2].u_mm.starts[i].bytes;
-        express = g_port[2].u_mm.starts[i].express;
-        scheduled = g_port[2].u_qm.popped[g_port[2].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[2]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[2]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[2]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[2]].u_qm.popped[g_port[PORT_ARM[2]].u_mm.starts[i].pop_index].scheduled;
       end
       3: begin
-        k = g_port[3].u_mm.starts[i].cycle;
-        bytes = g_port[3].u_mm.starts[i].bytes;
-        express = g_port[3].u_mm.starts[i].express;
-        scheduled = g_port[3].u_qm.popped[g_port[3].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[3]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[3]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[3]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[3]].u_qm.popped[g_port[PORT_ARM[3]].u_mm.starts[i].pop_index].scheduled;
       end
       4: begin
-        k = g_port[4].u_mm.starts[i].cycle;
-        bytes = g_port[4].u_mm.starts[i].bytes;
-        express = g_port[4].u_mm.starts[i].express;
-        scheduled = g_port[4].u_qm.popped[g_port[4].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[4]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[4]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[4]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[4]].u_qm.popped[g_port[PORT_ARM[4]].u_mm.starts[i].pop_index].scheduled;
       end
       5: begin
-        k = g_port[5].u_mm.starts[i].cycle;
-        bytes = g_port[5].u_mm.starts[i].bytes;
-        express = g_port[5].u_mm.starts[i].express;
-        scheduled = g_port[5].u_qm.popped[g_port[5].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[5]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[5]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[5]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[5]].u_qm.popped[g_port[PORT_ARM[5]].u_mm.starts[i].pop_index].scheduled;
       end
       6: begin
-        k = g_port[6].u_mm.starts[i].cycle;
-        bytes = g_port[6].u_mm.starts[i].bytes;
-        express = g_port[6].u_mm.starts[i].express;
-        scheduled = g_port[6].u_qm.popped[g_port[6].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[6]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[6]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[6]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[6]].u_qm.popped[g_port[PORT_ARM[6]].u_mm.starts[i].pop_index].scheduled;
       end
       default: begin
-        k = g_port[7].u_mm.starts[i].cycle;
-        bytes = g_port[7].u_mm.starts[i].bytes;
-        express = g_port[7].u_mm.starts[i].express;
-        scheduled = g_port[7].u_qm.popped[g_port[7].u_mm.starts[i].pop_index].scheduled;
+        k = g_port[PORT_ARM[7]].u_mm.starts[i].cycle;
+        bytes = g_port[PORT_ARM[7]].u_mm.starts[i].bytes;
+        express = g_port[PORT_ARM[7]].u_mm.starts[i].express;
+        scheduled = g_port[PORT_ARM[7]].u_qm.popped[g_port[PORT_ARM[7]].u_mm.starts[i].pop_index].scheduled;
       end
     endcase
   endfunction

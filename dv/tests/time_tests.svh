@@ -360,7 +360,8 @@
   task automatic load_dense_list();
     configure_ports();
     for (int unsigned i = 0; i < 12; i++)
-      load_stream(i, 200 + i, 8'h06, 0, 7, 1000, 64 + 100 * i, 1, 5_000 + 9_000 * i, bound_for(64 + 100 * i, 2048));
+      load_stream(i, 200 + i, 8'h06 & PORT_MASK, 0, 7, 1000, 64 + 100 * i, 1, 5_000 + 9_000 * i,
+                  bound_for(64 + 100 * i, 2048));
   endtask
 
   // Next gate edge of port p after a time, from the active list

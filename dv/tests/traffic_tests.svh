@@ -37,19 +37,20 @@
     case (port)
       0: g_port[0].u_parser.send(req, at, 0);
       1: g_port[1].u_parser.send(req, at, 0);
-      2: g_port[2].u_parser.send(req, at, 0);
-      3: g_port[3].u_parser.send(req, at, 0);
-      4: g_port[4].u_parser.send(req, at, 0);
-      5: g_port[5].u_parser.send(req, at, 0);
-      6: g_port[6].u_parser.send(req, at, 0);
-      default: g_port[7].u_parser.send(req, at, 0);
+      2: g_port[PORT_ARM[2]].u_parser.send(req, at, 0);
+      3: g_port[PORT_ARM[3]].u_parser.send(req, at, 0);
+      4: g_port[PORT_ARM[4]].u_parser.send(req, at, 0);
+      5: g_port[PORT_ARM[5]].u_parser.send(req, at, 0);
+      6: g_port[PORT_ARM[6]].u_parser.send(req, at, 0);
+      default: g_port[PORT_ARM[7]].u_parser.send(req, at, 0);
     endcase
     frames_sent++;
   endtask
 
   function automatic int unsigned pops_total();
-    return g_port[0].u_qm.pops + g_port[1].u_qm.pops + g_port[2].u_qm.pops + g_port[3].u_qm.pops
-        + g_port[4].u_qm.pops + g_port[5].u_qm.pops + g_port[6].u_qm.pops + g_port[7].u_qm.pops;
+    int unsigned total = 0;
+    for (int p = 0; p < PORTS; p++) total += model_pops[p];
+    return total;
   endfunction
 
   // Fill every best-effort class of every port with preemptable frames
@@ -57,12 +58,12 @@
     for (int c = 0; c < 6; c++) begin
       g_port[0].u_qm.keep_class_full(c, bytes);
       g_port[1].u_qm.keep_class_full(c, bytes);
-      g_port[2].u_qm.keep_class_full(c, bytes);
-      g_port[3].u_qm.keep_class_full(c, bytes);
-      g_port[4].u_qm.keep_class_full(c, bytes);
-      g_port[5].u_qm.keep_class_full(c, bytes);
-      g_port[6].u_qm.keep_class_full(c, bytes);
-      g_port[7].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[2]].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[3]].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[4]].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[5]].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[6]].u_qm.keep_class_full(c, bytes);
+      g_port[PORT_ARM[7]].u_qm.keep_class_full(c, bytes);
     end
   endfunction
 
@@ -81,8 +82,8 @@
     bench_start();
     configure_ports();
     for (int unsigned i = 0; i < 4; i++)
-      load_stream(i, 300 + i, 8'h1 << (i + 1), i, 7 - (i % 2), 500, bytes, 1, 30_000 + 61_000 * i,
-                  bound_for(bytes, 3000));
+      load_stream(i, 300 + i, 8'h1 << ((i + 1) % PORTS), i % PORTS, 7 - (i % 2), 500, bytes, 1,
+                  30_000 + 61_000 * i, bound_for(bytes, 3000));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
     start_frames(0, 4, 2);
@@ -146,21 +147,21 @@
 
   // One port babbling, every best-effort queue full
   task automatic test_target();
+    int unsigned cut;
     bench_start();
     bench_write(A_HOLD_ADVANCE, 1280);
     load_target_list();
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
     flood_best_effort(1522);
-    g_port[3].u_parser.babble(1, 0, 0, 0, 64);
+    g_port[PORT_ARM[3]].u_parser.babble(1, 0, 0, 0, 64);
     start_frames(0, 16, 2);
     wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
-    g_port[3].u_parser.babble(0, 0, 0, 0, 64);
+    g_port[PORT_ARM[3]].u_parser.babble(0, 0, 0, 0, 64);
+    cut = 0;
+    for (int p = 1; p < PORTS; p++) cut += model_preemptions[p];
     note($sformatf("babbler sent %0d frames, %0d fragments cut by hold or express",
-                   g_port[3].u_parser.babble_sent,
-                   g_port[1].u_mm.preemptions + g_port[2].u_mm.preemptions + g_port[3].u_mm.preemptions
-                   + g_port[4].u_mm.preemptions + g_port[5].u_mm.preemptions
-                   + g_port[6].u_mm.preemptions + g_port[7].u_mm.preemptions));
+                   g_port[PORT_ARM[3]].u_parser.babble_sent, cut));
     note($sformatf("target: %0d windows opened, %0d with a preemptable fragment on the wire",
                    window_opens, fragments_at_open));
     expect_starts(frames_sent, "target case");
@@ -207,6 +208,10 @@
 
   // Every drop reason, blocking, unblocking and read-back
   task automatic test_filter(int unsigned part);
+    // Port 2 is foreign to stream 0, as is port 1 with two ports. Entry 200, or 8 with 16
+    // streams, stays invalid.
+    int unsigned wrong_port = PORTS > 2 ? 2 : 1;
+    int unsigned unused = 200 % STREAMS;
     logic [127:0] start;
     logic [127:0] r;
     logic [31:0] value;
@@ -214,7 +219,7 @@
     configure_ports();
     bench_write(A_BLOCK_THRESHOLD, 5);
     load_stream(0, 800, 8'h02, 0, 7, 500, 256, 1, 60_000, bound_for(256, 3000));
-    load_stream(1, 801, 8'h04, 1, 6, 1000, 128, 1, 90_000, bound_for(128, 3000));
+    load_stream(1, 801, 8'(1 << (2 % PORTS)), 1, 6, 1000, 128, 1, 90_000, bound_for(128, 3000));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
     bench_write(A_IRQ_STATUS, 32'h3F);
@@ -226,10 +231,10 @@
     // Pass, duplicate and each drop reason of stream 0
     send_frame(0, 0, 7, 256, r, 0);
     send_frame(0, 0, 7, 256, r, 200);
-    send_frame(2, 0, 7, 256, r, 0);
+    send_frame(wrong_port, 0, 7, 256, r, 0);
     send_frame(0, 0, 7, 300, r, 0);
     send_frame(0, 0, 7, 256, r, 2_000);
-    send_frame(0, 200, 7, 256, r, 0);
+    send_frame(0, unused, 7, 256, r, 0);
     send_frame(0, 0, 7, 64, r, 0, 0);
     send_frame(0, 0, 0, 64, r, 0, 0);
     send_frame(1, 1, 6, 128, start + 128'(90_000), -400);
@@ -261,7 +266,7 @@
     end
     if (part >= 2) begin
       check_counters(1);
-      check_counters(200);
+      check_counters(unused);
     end
     wait_cycles(20_000);
   endtask
