@@ -53,14 +53,18 @@ First review
        boundary admitted a frame that overran into the new cycle.
      - high
      - After the decision, hold is the old list's hold OR the new list's
-       lead, which is set from the new list's first hold request after the
-       decision threshold, and the time until close is capped at the
-       boundary plus the time that entry 0 of the new list keeps the gates
-       open. The same applies to the first switch after reset.
+       lead, and the time until close is capped at the boundary plus the
+       time that entry 0 of the new list keeps the gates open. The lead
+       covers only the new list's final hold run, which reaches the end of
+       the list and goes on into entry 0, from the decision threshold at the
+       earliest, so earlier windows of the new list hold nothing back before
+       the switch. The same applies to the first switch after reset.
      - ``tb_top.switch_new_slot0_flood``, ``tb_top.switch_old_wrap_flood``,
        ``tb_top.switch_slot_zero``, ``tb_top.review_switch_express_cap``,
+       ``tb_top.switch_hold_large_margin``,
        ``tb_gate_unit.ready_ontime``, ``tb_gate_unit.wrap_lead``,
-       ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``
+       ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``,
+       ``tb_gate_unit.tail_open_head``
    * - R5
      - Placement records were never cleared, and a remove read the
        descriptor that software had already zeroed, so windows leaked or a
@@ -213,10 +217,14 @@ RTL and the specification.
        to another stream of the same class, and that stream's frame missed
        its window.
      - high
-     - None in the RTL, because the response has no field that tells the
-       queue manager the schedule. The specification states the behaviour,
-       and it is listed as a known issue.
-     - none
+     - From the decision on, a pass with a window at or after the boundary is
+       answered from the new schedule, and drops as ``SWITCHED`` when the new
+       schedule has no window for it after the boundary. The specification
+       states the rule and which frames it reaches. A frame accepted before
+       the decision is listed as a known issue.
+     - ``tb_top.switch_frame_across_boundary``, ``tb_filter.across``,
+       ``tb_top.review_stranded_frame``,
+       ``tb_top.review_stranded_frame_full``
    * - F3
      - An unmatched frame of a class scheduled only by a pending commit was
        dropped as ``UNMATCHED`` while the active schedule did not gate that
@@ -373,9 +381,8 @@ Review of the switchover changes
 The last changes to the switchover were reviewed from the specification
 alone: the new list's hold lead from the decision threshold, the decision in
 holdover, and the switch in the cycle that holds the boundary when a step
-carries the time past it. The cases were worked by hand and no test has run
-them yet. None is fixed in this release, and each is listed in the known
-issues.
+carries the time past it. The cases were worked by hand. Rows W1 to W6 are
+now fixed, and each names the test that runs its case.
 
 .. list-table::
    :header-rows: 1
@@ -393,27 +400,29 @@ issues.
        the default margin a backward step of about 3.94 ms, or a rise of
        ``i_ptp_valid`` after a restart of the time source, does the same.
      - high
-     - None yet. The proposed fix switches at a step only when the time
-       before the step is below the boundary and the time after it is at or
-       past it, and never on a backward step.
-     - none
+     - A decided switch keeps its boundary as a full PTP time and swaps only
+       in the output cycle that holds it, whatever steps or restarts come
+       between. Steps no longer use the position to take a switch.
+     - ``tb_top.switch_step_back_large_margin``,
+       ``tb_top.switch_step_back_far``, ``tb_top.switch_time_restart``
    * - W2
      - With a switch decided, a second step before the first one's lookup
        (or a ``BASE_NS`` write or a rise of ``i_ptp_valid``) whose lookup
        finds a position within 2,048 ns of the end of the hypercycle takes
        the switch when the lookup starts, up to 8 slots before the boundary.
      - high
-     - None yet. The proposed fix drops that clause and keeps the swap in
-       the cycle that holds the boundary.
-     - none
+     - The clause is gone. A boundary that falls in a lookup restarts the
+       lookup on the new lists, so the swap stays in its own cycle.
+     - ``tb_top.switch_second_step_near_end`` (second step 1,500 ns and
+       20 ns before the boundary)
    * - W3
      - A ``BASE_NS`` write while a switch is decided starts a lookup whose
        position can lie in the first half, so the switch is taken at once, on
        no boundary and possibly before the change time.
      - medium
-     - None yet. The proposed fix refuses ``BASE_NS`` writes while a switch
-       is pending.
-     - none
+     - A ``BASE_NS`` write while a commit is computed or a switch is pending
+       is refused with ``ERR_BUSY`` and changes nothing.
+     - ``tb_top.base_write_pending``
    * - W4
      - ``HOLD_ADVANCE`` larger than ``SWITCH_MARGIN`` (12,000 ns against
        4,096 ns) is accepted, and the new list's lead is searched only from
@@ -421,19 +430,112 @@ issues.
        rises late and a preemptable fragment can be on the wire at the
        boundary.
      - medium
-     - None yet. The proposed fix rejects such a commit with ``F_CONFIG``.
-     - none
+     - A commit whose latched ``HOLD_ADVANCE`` is not below its
+       ``SWITCH_MARGIN`` is rejected with ``F_CONFIG``.
+     - ``tb_top.hold_advance_above_margin``
    * - W5
      - A forward step larger than ``SWITCH_MARGIN`` from before the decision
        threshold leaves no output cycle past the threshold, so the switch
        waits a hypercycle and counts as late.
      - low
-     - None yet.
-     - none
+     - A forward step that carries a commit ready for its decision from
+       before the decision point to past the boundary decides one cycle
+       before the last cycle ahead of the step and switches in that cycle,
+       which holds the boundary. The switch is not late.
+     - ``tb_top.switch_step_over_decision``
    * - W6
      - For a step that lands exactly on the boundary the specification names
        two switch cycles, the last before the step and the first after it.
      - low
-     - None yet. The wording should name the output cycle that holds the
-       boundary.
-     - none
+     - The specification names the output cycle that holds the boundary,
+       which for a step landing exactly on it is the first cycle after the
+       step, and the block switches there.
+     - ``tb_top.switch_second_step_near_end`` (second step onto the
+       boundary), and the switch cycle check of the gate monitor in every
+       top-level test
+
+Review of the FRER plan
+-----------------------
+
+The plan of the FRER unit was reviewed before design work, with concrete
+cases worked through ordinary operation, limits, errors, mode changes and the
+budgets. The budgets were recomputed and fit: about 81 cycles for the tenth
+operation queued on one stream against 96, a sweep of at least 512 cycles
+against 4,096, an initialisation walk of 256 writes against 300, and every
+datapath step within one stage at 533 MHz. The findings FR1 to FR5 were fixed
+in the plan before the specification was written. The rows MC1 and MC2 come
+from the model check of the pipeline (``make model``), which ran before the
+pipeline's RTL was written. ``tb_frer_top`` tests run at the FRER top level
+against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR1
+     - After reset the walk left stream 7 with TakeAny clear and RecovSeqNum
+       0. Written as recover with history 8, both copies of number 12,000
+       were dropped as rogue, no pass ever reloaded RemainingTicks, and the
+       stream stayed dead. The same happened after recover, off, recover.
+     - high
+     - The walk writes the SequenceRecoveryReset state. A configuration write
+       that enters recover mode or changes the algorithm or the history
+       performs SequenceRecoveryReset, and one that enables latent detection
+       or changes the path count performs LatentErrorReset.
+     - ``tb_frer_top.frer_first_frame``, ``tb_frer_recover.rcv_commands``
+   * - FR2
+     - Port 2 accepted frame F1, the unit was reset and F1's answer was lost.
+       The next answer was paired by the queue manager with F1, and every
+       later frame on that port took the answer of the next.
+     - high
+     - Every request carries a tag that its answer echoes.
+     - ``tb_frer_top.frer_reset_midtraffic``
+   * - FR3
+     - History length 1 was legal, and a delta of 1 is then rogue, so every
+       in-order frame after the first was dropped.
+     - medium
+     - The history is 2 to 32, and 1 is refused.
+     - ``tb_frer_top.frer_config_ranges``, ``tb_frer_regs.range``
+   * - FR4
+     - After clear counters, with a base difference of 500 from before, a
+       healthy pair flagged a latent error at the next test. A change of the
+       path count did the same.
+     - medium
+     - Clearing counters performs LatentErrorReset, as do the configuration
+       writes of FR1.
+     - ``tb_frer_top.frer_latent_after_clear``
+   * - FR5
+     - ``TICK_CYCLES`` 2,000 let a tick land in a sweep at full load, and
+       below 512 even with no traffic, so the overrun assertion fired at a
+       setting the register accepted.
+     - medium
+     - ``TICK_CYCLES`` is at least 4,096, and a smaller value is refused.
+     - ``tb_frer_top.frer_perf`` (4,096 at full load, no overrun),
+       ``tb_frer_top.frer_config_ranges`` (4,095 refused)
+   * - MC1
+     - Channels 0 and 1 on stream S and channel 2 on stream T, each with a
+       new request as soon as its ready rises. Under the planned arbiter,
+       which skipped a source whose stream was in flight and passed the turn
+       on, channel 0 took S again at every eighth cycle and channel 1 was
+       never granted.
+     - high
+     - The turn is held by a source that waits for its stream, and the slot
+       stays empty. Every source then issues within 8 x (``PORTS`` + 1) + 7
+       cycles, which the model proves at its size.
+     - ``make model`` (pipeline model), ``tb_frer_top.frer_arb_turn``
+   * - MC2
+     - With every channel requesting in every cycle that its ready is high,
+       each on its own stream, round robin over ten sources gives the sweep
+       one issue in ten, so a sweep of 256 streams takes about 4,600 cycles
+       and a tick at ``TICK_CYCLES`` 4,096 overruns.
+     - medium
+     - The sweep bound is stated for the rate at which ports can bring
+       frames, one request per 358 cycles on each channel, where a sweep
+       takes well under 4,096 cycles. Faster input is held by the handshake
+       and is never lost.
+     - ``tb_frer_top.frer_perf`` (sweep length at full load)

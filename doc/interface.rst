@@ -198,7 +198,8 @@ port. ``make io-paths`` checks this on the synthesized netlist.
    * - ``o_flt_rsp``
      - out
      - [P] ``flt_rsp_t``
-     - pass, reason, egress mask, class, eligibility slot per port
+     - 136 bits: pass, reason (4 bits), egress mask, class, eligibility slot
+       per port
 
 APB4 access
 -----------
@@ -244,7 +245,7 @@ decided.
      - Cause
    * - 1
      - ``ERR_BUSY``
-     - descriptor read or write, commit other than a cancel, or GCL, filter table or record read-back while a commit is computed
+     - descriptor read or write, commit other than a cancel, or GCL, filter table or record read-back while a commit is computed, and a ``BASE_NS`` write while a commit is computed or a switch is pending
    * - 2
      - ``ERR_PENDING``
      - descriptor write or commit (other than a cancel) while a switch is pending
@@ -376,7 +377,7 @@ Register map
      - ``HOLD_ADVANCE``
      - RW
      - 1,024
-     - [15:0] ns, 64 or more
+     - [15:0] ns, 64 or more and below ``SWITCH_MARGIN``
    * - 0x05C
      - ``SWITCH_MARGIN``
      - RW
@@ -386,7 +387,9 @@ Register map
      - ``BASE_NS``
      - RW
      - 0
-     - [29:0] hypercycle base, below 1,000,000,000. A write starts a resynchronization.
+     - [29:0] hypercycle base, below 1,000,000,000. A write starts a
+       resynchronization, and is refused while a commit is computed or a
+       switch is pending.
    * - 0x064
      - ``NOMINAL_INC``
      - RW
@@ -567,10 +570,14 @@ While ``STATUS.busy`` is set, descriptor reads are refused as well. While
 ``STATUS.busy`` or ``STATUS.pending`` is set, descriptor writes and a
 new commit are refused (``ERR_BUSY`` or ``ERR_PENDING``) and the running work
 is not disturbed. Register reads are always accepted, and configuration
-registers are always writable. A commit latches ``CTRL``, ``PORT_ENABLE``,
-``ARRIVAL_EARLY``, ``ARRIVAL_LATE``, ``FWD_LATENCY``, ``START_GUARD``,
-``HOLD_ADVANCE``, ``SWITCH_MARGIN``, ``PORT_CFG`` and ``LOAD_CEILING`` in the
-cycle of the ``COMMIT`` write. The reference model uses the latched values.
+registers are always writable except ``BASE_NS``. A ``BASE_NS`` write while
+``STATUS.busy`` or ``STATUS.pending`` is set is refused with ``ERR_BUSY`` and
+changes nothing, because the change time is reduced with the base of the
+acceptance cycle and the boundary must stay on that grid until the switch. A
+commit latches ``CTRL``, ``PORT_ENABLE``, ``ARRIVAL_EARLY``, ``ARRIVAL_LATE``,
+``FWD_LATENCY``, ``START_GUARD``, ``HOLD_ADVANCE``, ``SWITCH_MARGIN``,
+``PORT_CFG`` and ``LOAD_CEILING`` in the cycle of the ``COMMIT`` write. The
+reference model uses the latched values.
 
 A cancel (mode 3) is accepted while a switch is pending and not yet decided
 (``STATUS.decided`` low). It drops the pending switch, keeps the active
@@ -642,9 +649,9 @@ faults occur only after validation passed.
    * - 3
      - ``F_CONFIG``
      - 0
-     - ``HOLD_ADVANCE`` below 64, ``START_GUARD`` below 16, ``SWITCH_MARGIN``
-       outside 4,096 to 4,000,000, or a scheduled class that is not express on
-       an enabled port
+     - ``HOLD_ADVANCE`` below 64 or not below ``SWITCH_MARGIN``, ``START_GUARD``
+       below 16, ``SWITCH_MARGIN`` outside 4,096 to 4,000,000, or a scheduled
+       class that is not express on an enabled port
    * - 4
      - ``F_STALE``
      - 0
@@ -993,8 +1000,9 @@ GCL, filter table and record reads return the shadow bank, which after a
 switch holds the previous schedule until the next commit. Read-back never
 delays an executor or the filter. A read-back of a shadow GCL waits while a
 port executor fetches from it, and a read-back of a shadow placement record
-waits while the filter reads the previous schedule's records after a switch
-(see the ingress filter section).
+waits while the filter reads the previous schedule's records after a switch or
+the pending schedule's records while a switch is decided (see the ingress
+filter section).
 
 A read of targets 0 to 2 returns the bank that is shadow in the cycle in which
 its RAM read is made, and the word is held in ``RB_DATA`` across a later
@@ -1051,17 +1059,21 @@ fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and
 ``IRQ_STATUS[2]`` is set. A backward time step never undoes a switch.
 
 Between the decision and the boundary each port drives hold as its old list's
-hold OR the new list's lead. The lead is set from position H up to the
-boundary, where H is the first position at or after ``8,000,000 -
-SWITCH_MARGIN`` at which the new list asks for hold. An entry asks for hold
-from its start when its hold bit is set, and from the later of its start and
-its rise offset when its rise bit is set and that instant lies before the
-entry ends. When no entry asks for hold in that stretch, the lead stays clear.
-Hold is therefore at least what the new list asks for at every position from
-the decision to the boundary, however many entries its lead spans, and it
-rises early where the new list releases hold inside the stretch. Note that a
-large ``SWITCH_MARGIN`` can hold preemptable traffic back for longer before a
-switch. The time until a gate group closes is capped at the distance to the
+hold OR the new list's lead. An entry asks for hold from its start when its
+hold bit is set, and from the later of its start and its rise offset when its
+rise bit is set and that instant lies before the entry ends. The lead covers
+the new list's final hold run, which is the stretch that ends at 8,000,000 and
+in which the list asks for hold without a break. It is taken only when entry 0
+also asks for hold at offset 0, so that the run goes on across the boundary.
+The lead is set from position H up to the boundary, where H is the start of
+that run or ``8,000,000 - SWITCH_MARGIN``, whichever is later, and it stays
+clear when the list has no such run. Hold requests of the new list before its
+final run are not driven, because they belong to its windows in a hypercycle
+that still runs on the old list. Hold is therefore at least what the new list
+asks for in its final run, however many entries the run spans, and preemptable
+traffic continues between the new list's earlier windows for any
+``SWITCH_MARGIN``.
+The time until a gate group closes is capped at the distance to the
 boundary plus the time for which entry 0 of the new list keeps that group
 open, which is zero when entry 0 closes it. The same holds for the first
 switch after reset, where the old state is the default gate register with hold
@@ -1073,25 +1085,34 @@ extrapolated time, and a switch whose boundary falls in holdover takes place
 in the cycle that holds the extrapolated boundary. The time inputs are
 ignored while ``i_ptp_valid`` is low.
 
-A resynchronization in progress does not delay a switch while the outputs
-still run on time from before the step, so a boundary that the outputs reach
-before a step appears at the outputs switches in its own cycle, and a
-backward step from just after it does not repeat the switch.
+Once decided, a switch is bound to its boundary B as a full PTP time. It
+takes place in the output cycle that holds B, the cycle k with ``t(k) <= B <
+t(k+1)``, and in no other. After a backward step, or when ``i_ptp_valid``
+rises again with an earlier time, the switch stays decided and
+``STATUS.decided`` stays set until the time reaches B again, however many
+boundaries of the same position pass on the way. A forward step that carries
+the time past B switches in the last output cycle before the step, which holds
+B, and a step that lands exactly on B switches in the first cycle after the
+step, whose time is B. The lead and the cap of the previous paragraphs apply
+only in the hypercycle that ends at B.
 
-When a step appears at the outputs with a switch decided and not yet taken,
-and the position after the step lies in the first half of the hypercycle, the
-switch takes place in the last output cycle before the step. For a forward
-step that carries the time past B, this is the output cycle that holds B. The
-gates and hold then keep their state until the resynchronization ends, and
-its lookup reads the new lists. The same holds, with the switch in the cycle
-in which the lookup starts, when the lookup of any other resynchronization
-starts with a switch still decided and the position found lies in the first
-half of the hypercycle or within 2,048 ns before its end. This covers a rise
-of ``i_ptp_valid``, a write of ``BASE_NS`` and a step that follows another
-before its lookup. Otherwise the switch waits for the next boundary. In every
-case the lists, the placement records and the filter table swap once and
-together, and the gates and hold change only on the new lists after the
-swap.
+The lists, the placement records and the filter table always swap in that
+cycle, once and together. Where the outputs run on exact time, every port
+also moves to entry 0 of its new list in that cycle. Where the cycle falls in
+a resynchronization, or is the last cycle before a step, the gates and hold
+keep their state until the resynchronization ends, and its lookup reads the
+new lists. When B falls after the lookup of a resynchronization has started,
+the lookup starts again on the new lists. A backward step from after the
+switch does not repeat it.
+
+A forward step can also carry a commit that was accepted at least 528 cycles
+earlier and is not yet decided from before its decision point to past its
+boundary B. The switch is then decided in the output cycle before the last one
+ahead of the step, with ``STATUS.decided`` set for that one cycle, and takes
+place in the last cycle ahead of the step, which holds B. It is late only when
+B is later than the first boundary at or after C. A commit whose decision
+point in the current hypercycle has already passed waits for the decision of a
+later boundary.
 
 Time and gate execution
 -----------------------
@@ -1111,8 +1132,9 @@ is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
 Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
 and looks up the active entry on every port. The gates and hold hold their
 state until it ends, and both times until close read zero meanwhile, so no
-express frame is chosen. It ends at most 64 cycles after the step appears at the input, so
-every edge is back in its exact cycle within two slots. ``STATUS.synced``
+express frame is chosen. It ends at most 64 cycles after the step appears at
+the input, or 128 cycles when a switch restarts its lookup, so every edge is
+back in its exact cycle within two slots. ``STATUS.synced``
 is set while no resynchronization is in progress and time is valid or in
 holdover.
 
@@ -1210,6 +1232,10 @@ Frame dispatch and ingress filter
 Each channel p carries one request per parsed frame with a valid-ready
 handshake. A round-robin arbiter takes at most one request every two cycles,
 and a waiting channel is served before any other channel is served twice. The
+filter takes a frame request only in the first cycle of a two-cycle slot. A
+slot that follows a frame request accepted while a switch is decided stays
+empty, so in that stretch the filter takes at most one request every four
+cycles, which is still several times the rate of eight ports at line rate. The
 response appears on ``o_flt_rsp_valid`` of the same channel exactly 22 cycles
 after the request was accepted, in request order per channel.
 
@@ -1244,6 +1270,11 @@ after the request was accepted, in request order per channel.
    * - 7
      - ``DUPLICATE``
      - a frame of the same instance has already passed
+   * - 8
+     - ``SWITCHED``
+     - passed by the old schedule in the decided stretch of a switch with a
+       window at or after the boundary, and no window for it in the new
+       schedule after the boundary (see below)
 
 A frame without a stream match and of an unscheduled class passes with an
 empty egress mask. For a matched frame, let ``h`` be the hypercycle number
@@ -1254,7 +1285,7 @@ within the second and ``q`` the position of the SFD time ``ts``: with ``a =
 more, subtract 8,000,000 and use ``h + 1`` (modulo 125). The instance is
 ``n = floor(v / P)`` and the gate is open when ``v - n * P`` is at most
 ``ARRIVAL_EARLY + ARRIVAL_LATE``. A frame is a duplicate when the stream's
-last passed frame had the same ``(h, n)``.
+last passed or switched frame had the same ``(h, n)``.
 
 Every request is answered from one schedule, the one active in the cycle in
 which the request is accepted. Its filter table entry, the scheduled classes
@@ -1281,15 +1312,49 @@ the ``FLT_REC_LAG + 1`` = 20 cycles after the output cycle of a switch,
 whatever the commit mode and the size. A commit that reaches placement sooner
 waits, which adds at most 20 cycles to it.
 
-A frame accepted before a switch keeps the eligibility slots of the previous
-schedule, and nothing in its response tells the queue manager so. When the
-slot lies after the boundary, the queue manager appends the frame at a slot
-that the new schedule may have given to another stream of the same class.
-Both frames can then wait in one class queue for the same window, and the one
-that does not start in time is discarded ``START_GUARD`` ns after its slot.
-So at a switch that moves a window, the last instance of the old window can
-still be forwarded after the boundary, and it can cost the new window's
-stream its frame.
+Frames across a switch
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the boundary B of a switch, no passed frame has an eligibility slot that
+the new schedule gives to another stream. The rule below applies to every
+switch. It matters where a full commit moves a window or any commit removes
+one.
+
+A frame request is in the decided stretch when ``STATUS.decided`` is high, or
+the switch takes place, in the cycle after its acceptance. Such a request is
+answered from the old schedule as above. When that answer is a pass, the
+filter also finds whether a window of the frame starts at or after B, on any
+egress port. For instance n of the old schedule, with release ``r = offset +
+n * P``, the window lies at or after B when the instance belongs to the next
+hypercycle (v was 8,000,000 or more above), or when it belongs to the
+hypercycle of the SFD time and its start slot s has ``s * 256 < r``, that is,
+the window wrapped past the end of the hypercycle. An instance of the previous
+hypercycle has its windows before B.
+
+A pass with a window at or after B is answered from the new schedule instead.
+The frame passes when the new filter entry is active, its ingress port is the
+channel, the length is at most its frame bytes, the stream gate of the new
+offset, period, ``ARRIVAL_EARLY`` and ``ARRIVAL_LATE`` is open at the SFD
+time, and every window of the new instance lies at or after B by the same
+test. The response then carries the egress mask, class and eligibility slots
+of the new schedule. Otherwise the frame drops as ``SWITCHED``. Either way the
+frame counts as the last passed frame of its old instance, so a second frame
+of that instance is a duplicate, and it is never a violation. The test takes
+B as the end of the hypercycle that holds the SFD time, so it assumes that
+the switch takes place at its boundary and that the SFD time lies within that
+hypercycle.
+
+The rule therefore reaches two kinds of frames: a frame of the last instance
+of a hypercycle whose window wraps past the end of the hypercycle, and a frame
+that arrives up to ``ARRIVAL_EARLY`` before the release of an instance at the
+start of the next hypercycle. A frame accepted before the decision keeps its
+old slots, even where its window lies at or after B. A window starts at most
+the stream's bound after its release, the release lies at most
+``ARRIVAL_EARLY`` after the SFD time, and the decision comes at least
+``SWITCH_MARGIN`` ns before B. Such a frame therefore exists only for a stream
+whose bound plus ``ARRIVAL_EARLY`` exceeds ``SWITCH_MARGIN``, and you avoid it
+by keeping every bound at or below ``SWITCH_MARGIN`` less ``ARRIVAL_EARLY``. In the decided stretch the filter reads
+placement records of the pending schedule, which nothing else writes then.
 
 Reasons 3 and 5 to 7 count as violations. A wrong-port frame counts only in
 its own counter and never toward the block, so a babbler on another port
@@ -1315,7 +1380,8 @@ window.
 
 Counter read-back (target 3) gives, per stream, ``RB_DATA[0]`` passes and
 ``RB_DATA[1..6]`` drops for reasons 2 to 7, 32 bits each and wrapping, and
-``RB_DATA[7]`` with the violation count in [7:0] and the block flag in [8].
+``RB_DATA[7]`` with the violation count in [7:0], the block flag in [8] and the
+``SWITCHED`` drops in [19:9], 11 bits and wrapping.
 The violation count stops at 255.
 A request and a counter read-back that meet on one stream are served in
 order, the read first.

@@ -22,14 +22,13 @@ Not built yet
      - Reason
    * - The 50-seed regression
      - ``make regress SEEDS=50`` takes about seven hours at two jobs on the
-       development machine. It was stopped after 42 distinct runs (seed 1 of
-       all 20 tests and seed 2 of 19, all passed), so no figure for 50 seeds
-       is claimed.
-   * - Top-level testbench at the reduced size (2 ports, 16 streams)
-     - The reduced build is linted and four units are proved at that size,
-       and the validator's unit testbench runs at 2 and 5 ports, but the
-       top-level tests run at full size only, so ``F_PORT_RANGE`` is checked
-       at unit level only.
+       development machine. It was stopped after 42 distinct runs on the RTL of release 1.0
+       (seed 1 of all 20 tests and seed 2 of 19, all passed) and was not run
+       on the present RTL, so no figure for 50 seeds is claimed.
+   * - Top-level tests at the reduced size (2 ports, 16 streams)
+     - Seven smoke tests run at that size in ``make test``. The other
+       top-level tests name ports 2 to 7 or streams above 15 and run at full
+       size only, and the coverage run leaves the reduced-size bench out.
 
 Missed or unmeasured targets
 ----------------------------
@@ -47,43 +46,34 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A switch taken when a lookup starts
-     - After a rise of ``i_ptp_valid``, a write of ``BASE_NS`` or a second
-       step before the lookup of the first, a decided switch whose boundary
-       has passed takes place when the lookup starts, so filter requests
-       accepted in the cycles before it still take the old schedule.
-   * - A backward step or a time restart while a switch is decided
-     - Found by reading the specification (review row W1), not yet run: a
-       step whose new position lies in the first half of the hypercycle takes
-       a decided switch at once, so a large backward step, or a backward step
-       of 10 us with ``SWITCH_MARGIN`` near 4 ms, switches the lists away
-       from a boundary.
-   * - A switch taken within 2,048 ns before the boundary
-     - Review row W2, not yet run: after a second step, a ``BASE_NS`` write
-       or a rise of ``i_ptp_valid`` whose lookup finds a position within
-       2,048 ns of the end of the hypercycle, a decided switch is taken when
-       the lookup starts, up to 8 slots early.
-   * - ``BASE_NS`` written while a switch is decided
-     - Review row W3, not yet run: the lookup it starts can take the switch
-       at once, on no boundary.
-   * - ``HOLD_ADVANCE`` above ``SWITCH_MARGIN``
-     - Review row W4, not yet run: the commit is accepted, and hold for a new
-       window at slot 0 can rise late at the first switch to that list.
-   * - A forward step over the whole decision stretch
-     - Review row W5, not yet run: the switch waits a hypercycle and counts
-       as late.
-   * - Hold lead from a large ``SWITCH_MARGIN``
-     - Before a switch the new list's lead is raised from its first hold
-       request after the decision threshold, so with a margin of several
-       milliseconds preemptable traffic can be held back for that long.
-   * - Frames passed before a switch with a window after the boundary
-     - A frame accepted before the boundary of a full-commit switch is
-       answered from the old schedule, so its eligibility slot after the
-       boundary belongs to the old placement. Where the new schedule gives
-       that slot to another stream of the same class, the two frames meet in
-       one window and one of them can miss it. The specification states the
-       behaviour (ingress filter section); no port carries the schedule of a
-       response to the queue manager.
+   * - A switch whose boundary falls in a lookup
+     - The lookup of the resynchronization starts again on the new lists, so
+       the gates and hold keep their state for up to 64 more cycles.
+   * - A forward step in the first cycles of a hypercycle
+     - A step whose last cycle ahead lies within 16 cycles of the start
+       of a hypercycle does not carry a commit over its decision point,
+       because the start of the hypercycle is still being updated, so such a
+       switch waits a hypercycle and counts as late.
+   * - Frames accepted before the decision with a window after the boundary
+     - The filter answers a frame from the new schedule only from the
+       decision on. A frame accepted earlier keeps its old slots, which can
+       lie after the boundary when the stream's bound plus ``ARRIVAL_EARLY``
+       exceeds ``SWITCH_MARGIN``. The specification tells you to keep below
+       that, and nothing checks it.
+   * - An old run that wraps the boundary, at a switch that gives the slots
+       after it to another stream of the same class
+     - Found by reading, not run. A frame that starts in the old run before
+       the boundary passes the length check against the boundary plus the time
+       that entry 0 of the new list keeps its class open, so it can run into a
+       window of another stream of that class, whose frame then misses it.
+   * - Filter table copy and request rate in the decided stretch
+     - The filter keeps its own copy of the last compiled filter table (one
+       256 x 64 RAM), because the banks have no read port of the shadow table
+       for it. It takes at most one request every four cycles while a switch
+       is decided.
+   * - ``SWITCHED`` counter width
+     - The per-stream count of ``SWITCHED`` drops has 11 bits, in the spare
+       bits of the state word, and wraps after 2,047.
    * - Time until close looks ahead three entries
      - It is exact for every list that the compiler produces, but not for a
        list in which one gate group stays open over three or more entries.
@@ -109,10 +99,51 @@ Weaknesses
        that ends inside the cycle holding its close, before the close, still
        counts as an overrun. The specification states it.
    * - Continuous integration time
-     - ``.ci/run`` took 46 minutes on eight cores, past the half hour it aims
-       at, mostly in the unoptimized coverage build of the top-level tests.
+     - ``.ci/run`` took 34 minutes on eight cores with 192 CPU-minutes, past
+       the half hour it aims at, while a layout run shared the machine for
+       its first 20 minutes. Six tests have left the coverage run since, about
+       34 CPU-minutes. A run on two cores was not measured, and from the
+       CPU-minutes it would take about 80 minutes.
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
+
+FRER unit
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Coverage, proofs and layout of ``sag_frer_top``
+     - Not built yet. ``make coverage`` runs the FRER testbenches and counts
+       their RTL lines, but no FRER figure is held against the target, no
+       FRER property is proved in ``make formal``, and ``make pnr`` lays out
+       ``sag_top`` only.
+   * - Four of the 30 FRER mutant rows waived
+     - M38, M39, M60 and M61 are proved equivalent to the design by
+       ``dv/mutants/equiv``, so no test can catch them, and the waivers pass
+       the limit of two for the draw. Each is redundant logic (a zero padding
+       cut on assignment, a read default that a refusal replaces, and a mask
+       of all ones at 8 ports).
+   * - The sweep's no-overrun assertion assumes the ports' rate
+     - The assertion in ``sag_frer_sweep`` holds while no channel brings more
+       than one request per 358 cycles. A testbench that sends faster with
+       ticks running can fire it although no request is lost, so the tests
+       that do so keep the traffic away from the sweeps.
+   * - Timing margin of the FRER top
+     - Synthesis at the slow corner meets 533 MHz by its layout estimate with
+       12 ps to spare, while its ideal-clock report, which leaves out the
+       buffering of layout, shows -21.7 ps on the 32-bit latent difference
+       of the datapath (``make synth``). No layout of the FRER top was run.
+   * - Read-back delay line in the datapath
+     - The datapath carries the words it read through six stages for the
+       read command, about 3,300 of the 7,458 registers, although the words it
+       writes back for a read command are the same.
+   * - No register gives ``PORTS`` or ``STREAMS``
+     - Software must know the size to choose legal ``PATHS`` values and
+       handles.

@@ -12,7 +12,11 @@ Top-level testbench
 -------------------
 
 ``dv/tb/tb_top.sv`` instantiates ``sag_top`` with 8 ports and 256 streams and
-these models behind its ports:
+these models behind its ports. ``dv/top_small`` builds the same testbench at
+2 ports and 16 streams and runs a smoke set of seven tests there: a commit, a
+stream end to end with its gate edges, two switches, a time step, the filter
+reasons, and ``port_range_fault``, which is rejected with ``F_PORT_RANGE``
+and keeps the active lists.
 
 .. list-table::
    :header-rows: 1
@@ -46,10 +50,18 @@ After each commit every shadow list word, list length, filter table word and
 placement record of a placed stream is read back and compared with the
 model. The gate monitor checks every output cycle's gate states and hold
 against the model's active lists and the time of that cycle. Between the
-decision and the boundary, hold must be set wherever the old list or the last
-two entries of the new list hold, and a hold that rises earlier is only
-counted. ``tb_top.switch_new_tail_hold`` requires hold wherever any entry of
-the new list holds. The wire monitor checks that every scheduled frame starts
+decision and the boundary, hold must be set wherever the old list holds or
+the new list's lead is set, with the start of the lead taken from the
+reference model, and a hold that rises earlier is only counted.
+``tb_top.switch_new_tail_hold`` also requires hold wherever any entry of the
+new list holds, and ``tb_top.switch_hold_large_margin`` fails on any early
+hold. In every output cycle the gate monitor also compares the
+block's internal switch signal with the switch of the model, which it takes in
+the output cycle that holds the boundary in PTP time, so a switch in any other
+cycle fails the test. A netlist has no such signal, so the netlist runs leave
+this comparison out. A switch that falls inside a resynchronization window
+extends the window to 68 cycles after the switch, because it can restart the
+lookup. The wire monitor checks that every scheduled frame starts
 inside its own window and that no preemptable fragment is on the wire when an
 express window opens.
 
@@ -57,7 +69,11 @@ The filter monitor checks every response against the model's active filter
 table and placement records. A request accepted before the switch cycle whose
 response comes in or after it may take the old or the new schedule, but its
 pass decision and its eligibility slots must come from the same one, and no
-such request may take the old schedule after an earlier one took the new.
+such request may take the old schedule after an earlier one took the new. For a
+request accepted in the decided stretch of a switch, the monitor applies the
+rule for frames across a switch from the model's tables of both schedules, and
+it takes either answer for a request accepted within one cycle of the
+decision.
 
 Test plan
 ---------
@@ -104,6 +120,18 @@ reach it.
        backward, with filter requests around the boundary
      - ``tb_top.switch_step_forward_boundary``,
        ``tb_top.switch_step_backward_boundary``
+   * - A decided switch kept to its boundary across a 10 us backward step
+       with the largest margin, backward steps of 3.94 ms and one second, a
+       restart of the time 5 ms earlier, and two steps before one lookup,
+       the second landing 1,500 ns and 20 ns before the boundary and on it.
+       A forward step over the decision point and the boundary.
+     - ``tb_top.switch_step_back_large_margin``,
+       ``tb_top.switch_step_back_far``, ``tb_top.switch_time_restart``,
+       ``tb_top.switch_second_step_near_end``,
+       ``tb_top.switch_step_over_decision``
+   * - ``BASE_NS`` written while a commit is computed, pending and decided,
+       and ``HOLD_ADVANCE`` at or above ``SWITCH_MARGIN``
+     - ``tb_top.base_write_pending``, ``tb_top.hold_advance_above_margin``
    * - Valid dropout shorter and longer than holdover, a switch decided and
        taken in holdover
      - ``tb_top.dropout_short``, ``tb_top.dropout_long``,
@@ -112,6 +140,10 @@ reach it.
        close together at its end
      - ``tb_top.switch_new_tail_hold``, ``tb_gate_unit.tail_hold``,
        ``tb_gate_unit.tail_hold_long``, ``tb_gate_unit.wrap_lead``
+   * - A ``SWITCH_MARGIN`` of 4 ms before switches to lists with windows
+       through their last 4 ms and at slot 0, every preemptable queue full,
+       and a list that holds up to its end but not at offset 0
+     - ``tb_top.switch_hold_large_margin``, ``tb_gate_unit.tail_open_head``
    * - Filter requests in every cycle around a switch that moves their gates
        and windows
      - ``tb_top.switch_filter_inflight``
@@ -120,6 +152,11 @@ reach it.
    * - Filter requests in every slot from 32 cycles before to 32 cycles
        after a switch that moves every window, answered from one schedule
      - ``tb_filter.switch``
+   * - Frames of the decided stretch with windows after the boundary, one
+       moved behind a window that the new list gives to another stream of the
+       same class and one removed, under full preemptable queues, and every
+       outcome of the rule at unit level
+     - ``tb_top.switch_frame_across_boundary``, ``tb_filter.across``
    * - Babbling port for a whole hypercycle and across a switch, every port
        loaded and every preemptable queue full
      - ``tb_top.target_babble_full_own``, ``tb_top.target_babble_full_foreign``,
@@ -158,6 +195,17 @@ is port 0 (which must only count as wrong-port drops), or unmatched frames of
 a scheduled class (which must match ``UNMATCHED_DROPS``). Every on-time frame
 of the other ports must start inside its window, and no preemptable fragment
 may be on the wire when an express window opens.
+
+``tb_top.switch_hold_large_margin`` sets ``SWITCH_MARGIN`` to 4,000,000 ns and
+``HOLD_ADVANCE`` to 4,096 ns, and keeps every preemptable queue full of
+1,522-byte frames. It switches from reset to a list of isolated 1,522-byte
+express windows every 768 us from slot 16,000 to slot 31,000 and at slot 0,
+then to a list with windows between the old ones whose final hold run starts
+before a window at slot 31,190 and spans three entries. On every port a
+preemptable frame must start at least every 40 us from the decision threshold
+to the new list's lead and in every free stretch of 20 us or more between the
+new list's windows, none may start after the lead, and no fragment may be on
+the wire when the windows at slot 0 open.
 
 Seeds
 -----
@@ -250,8 +298,8 @@ arrival at the register of median latency at each corner, because a
 neighbouring block on the same tree launches and captures at that time. The
 clock period and the separate minimum and maximum port delays are the
 synthesis values. The whole block is laid out at full size, and no unit or
-reduced size is laid out separately. The run on the released RTL took 8 min
-50 s on six threads.
+reduced size is laid out separately. The run on the RTL on main took 19 min
+17 s on eight threads of a machine busy with other jobs.
 
 Proofs and planted faults
 -------------------------
@@ -268,13 +316,29 @@ Coverage
 
 ``make coverage`` builds every testbench in Verilator with line and branch
 coverage, runs the listed tests and reports the figures of the RTL files
-against the 90 % target. No RTL line or branch is excluded. The build is
-unoptimized, because the compiler takes too long on the optimized C++, so
-the eleven longest top-level tests are left out by default, as listed with the
-reason in ``dv/tests/coverage_skip.txt``. They still run in ``make test``,
-and ``make coverage FULL=1`` runs them too. A full run was not made on the
-released RTL. A test that leaves no coverage data fails the run, with its
-name and log.
+against the 90 % target. No RTL line or branch is excluded. One generated
+make file builds the testbenches and runs their tests, ``JOBS`` at a time,
+so the runs of a small testbench start while the top level still compiles.
+The generated C++ is compiled at -O0 and the Verilator library at -O2,
+which runs the tests about 15 % faster for under a minute of compile per
+testbench. At -O1 the top-level testbench compiled for more than 45
+CPU-minutes without finishing, against 6 at -O0, which is more than the
+faster runs could save.
+
+Top-level tests that run far longer in the coverage build than they add to
+the figure are left out. A test is left out when its coverage run takes more
+than four CPU-minutes and the remaining tests reach all but at most one of
+its lines and branches and every covergroup bin it hits. Each is listed in
+``dv/tests/coverage_skip.txt`` with its measured run time as the reason, and
+a row without a reason fails the run. Four newer switch tests, of 4 to 8.4 ms of
+simulated time, are left out on their simulator times, because their
+coverage runs were not measured, and so is the 2-port testbench, whose own
+unoptimized build takes about 30 minutes on two cores. The last six rows
+were added after a CI run on the present RTL, from its per-test coverage
+data: together they reached no line, branch or covergroup bin that the other
+tests missed. They still run in ``make test``, and
+``make coverage FULL=1`` runs them too. A test that leaves no coverage data
+fails the run, with its name and log.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -351,7 +415,8 @@ The 45 empty bins and their reasons follow. The cross bins of
        ``remove_x_port_range``
      - Unreachable at 8 ports, because a 3-bit ingress port and an 8-bit
        egress mask never name a port at or above ``PORTS``. ``tb_validator``
-       reaches the code at 2 and 5 ports.
+       reaches the code at 2 and 5 ports, and ``tb_top_small.port_range_fault``
+       at the top level at 2 ports, which the coverage run leaves out.
    * - ``full_x_stale``, ``full_x_modified``, ``full_x_add_state``,
        ``full_x_remove_state``
      - Unreachable, because these checks apply to incremental commits only.
@@ -395,3 +460,111 @@ The 45 empty bins and their reasons follow. The cross bins of
      - Reachable, but no list of seed 1 places a stream on exactly four
        ports. ``commit_random`` draws 2 to 7 egress ports for one stream in
        ten, so another seed can reach it.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs its phases in two lanes at the same time, which share the
+cores that ``nproc`` reports. Coverage runs in one lane on half of the
+cores, and the other lane runs the lint, the elaboration, the proofs, the
+mutants and ``make test`` one after another on the other half, because the
+two lanes take about as long. With one core, every phase runs in one lane.
+Each phase writes its own log under ``build/ci``, which is printed when the
+phase ends, with its exit code, time and job count. The log of ``make test``
+is printed last, so the run closes with its count of passed and failed
+tests. The run fails when any phase fails or does not run.
+
+Inside each phase the longest jobs start first, by the run times of
+``dv/tests/durations.txt`` (seconds, phase and name on each line). A test,
+mutant or proof with no recorded time starts ahead of all others, because a
+new one may be long. Each run writes its own times, longest first, to
+``seconds.txt`` in its build folder, and these lines can replace the
+phase's lines of the list when the suite changes.
+
+FRER unit
+---------
+
+The FRER unit has its own top-level testbench, ``dv/frer/tb_frer_top.sv``,
+and one transaction-level reference model, ``dv/frer/sag_frer_ref_pkg.sv``,
+both written from the FRER part of the interface specification alone. The
+model applies one operation (a frame, a command or a sweep visit) to one
+stream's configuration, state and counters and returns the answer. The
+testbench drives every channel from a parser model that sends the frames of
+replicated streams over two or more paths with skew, loss, reordering,
+duplication, sequence-number wrap and babbling, plus untagged frames and
+frames of unconfigured streams.
+
+The scoreboard applies each frame to the model when its answer appears,
+because answers leave in issue order, and matches the answer with the
+channel's oldest outstanding request by its tag. A command is applied in the
+cycle before ``o_irq`` rises for its ``CMD_DONE``. Sweep visits are applied at
+the tick for streams without traffic in the sweep's window, so tests that
+need timers keep the frames of those streams away from that window. Every
+answer field is compared, and after each test and each mid-traffic command
+every stream in use is read back and its configuration, state and eight
+counters are compared with the model. The monitors also check the answer
+bound of 88 cycles, the parity of the issue cycles and the order of answers
+per channel.
+
+``dv/frer_small`` runs the same bench at 2 ports and 16 streams, with a
+smoke set of six tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``frer_generate_split``
+     - generate streams split to two and seven ports, numbers through the wrap
+       at 65,535, the tag mask
+   * - ``frer_vector_paths``
+     - two and three paths with skew up to the history, every number passed
+       once, duplicates dropped
+   * - ``frer_vector_loss_reorder``
+     - loss on one path and on all paths, reordering in the history, the out
+       of order and lost counts
+   * - ``frer_match``
+     - the cases of the match algorithm
+   * - ``frer_rogue_outage``
+     - one path down longer than the history, rogue numbers, recovery timeout
+       and TakeAny
+   * - ``frer_tagless_unconfigured``
+     - frames without an R-TAG on a recover stream, frames of off streams
+   * - ``frer_same_cycle``
+     - the copies of each frame on 2 to 8 channels in one cycle
+   * - ``frer_babble``
+     - one port babbling with repeated, future and random numbers, the other
+       channels within the latency budget and losing nothing
+   * - ``frer_latent_error``, ``frer_latent_irq``
+     - a silently failed path raises the latent error within one test period,
+       a healthy pair never does, latent resets count, and ``o_irq`` follows
+       ``IRQ_STATUS.LATENT``
+   * - ``frer_cmd_midtraffic``
+     - every command on a stream with frames in flight, and a command refused
+       while another runs
+   * - ``frer_reset_midtraffic``
+     - reset with requests in flight on every channel, answers checked
+       against their tags, an APB access in the first cycle after reset, and
+       the channels ready after the walk
+   * - ``frer_perf``
+     - the latency budgets, the longest ready low and the sweep length, at
+       ``TICK_CYCLES`` 4,096 as well
+   * - ``frer_first_frame``, ``frer_config_ranges``,
+       ``frer_latent_after_clear``
+     - the review findings FR1, FR3, FR4 and FR5
+   * - ``frer_arb_turn``
+     - the model check's cases: channels on a shared stream all answered
+       within the bound, and no stale read or lost write under every source
+       on one stream
+   * - ``frer_random``
+     - random streams, modes, algorithms, paths and commands on seeds 1 to 3
+
+``tb_frer_recover`` runs the recovery datapath alone against the same model
+on random and directed operation sequences, at 8 and at 2 ports.
+``tb_frer_regs`` runs the registers and the sweep against a cycle-by-cycle
+model of their own.
+
+``make model`` checks the two Murphi models of ``model/`` (see
+``model/README.rst``). It runs outside CI, because it needs the rumur package
+and several minutes. The FRER rows of the mutant table are M33 to M62.
+Coverage, proofs and layout of the FRER top are not run yet.

@@ -11,13 +11,15 @@ the MAC merge hold request from PTP time, transmission selection starts only
 frames that fit their window, and an ingress filter polices stream frames
 against the same schedule.
 
-This is release 1.0. Every feature below is built and tested, and every
-target of the requirements is met in the tests and the layout listed under
-measured results. What is not met or not done is in
-[doc/known_issues.rst](doc/known_issues.rst). Note that it includes faults
-found by the last design review and not yet fixed, in which a decided switch
-can be taken away from its boundary after a large backward time step, a
-`BASE_NS` write or a second step in quick succession.
+This is release 1.0 of `sag_top` with the corrections that followed it. A
+decided switch now takes effect exactly in the output cycle that holds its
+boundary after any time step, restart or `BASE_NS` write, the hold lead before
+a switch comes from the new list's final hold run alone, and a frame accepted
+in the decided stretch is answered from the new schedule or dropped. Beside it
+stands the first companion block of the requirements, the FRER unit
+`sag_frer_top` (below). Every figure under measured results names the make
+target that measured it. What is not met or not done is in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ```
             APB4                    PTP time
@@ -55,7 +57,8 @@ can be taken away from its boundary after a large backward time step, a
 - Gate control lists of up to 256 64-bit entries per port with hold lead for
   the MAC merge sublayer, and overflow rejection that keeps the old lists.
 - One-cycle switch of every list, the placement records and the filter table
-  at a PTP cycle boundary, with a late flag.
+  in the output cycle that holds a PTP cycle boundary, compared as a full PTP
+  time, with a late flag.
 - Gate edges in exactly the cycle that holds their scheduled time,
   resynchronization after time steps, holdover and a safe state.
 - Length-aware transmission selection with express and preemptable classes,
@@ -63,6 +66,8 @@ can be taken away from its boundary after a large backward time step, a
 - Every output of `sag_top` driven by a flop.
 - Ingress filtering with stream gates, size and port checks, one frame per
   instance, blocking after repeated violations, and per-stream counters.
+  Frames of the decided stretch whose old window lies past the boundary are
+  answered from the new schedule or dropped as switched.
 
 The interface, registers and every rule that a test needs are in
 [doc/interface.rst](doc/interface.rst). How the block is verified is in
@@ -70,12 +75,68 @@ The interface, registers and every rule that a test needs are in
 review with their tests are in [doc/design_review.rst](doc/design_review.rst).
 The register header for software is [sw/sag_tas_regs.h](sw/sag_tas_regs.h).
 
+## FRER unit
+
+`sag_frer_top` is the 802.1CB frame replication and elimination unit of the
+same switch, after IEEE 802.1CB-2017, clause 7.4, and is used alone. The
+parser sends one request per frame on its port's channel, with the stream
+handle, the R-TAG's sequence number if there is one, and a tag. The unit
+answers on the same channel, in request order, with pass or drop, the
+sequence number the frame carries on, the egress ports of the replicated
+frame and the ports on which it keeps an R-TAG, echoing the tag so that a
+requester recognises answers lost to a reset.
+
+```
+   8 request channels   APB4
+        |                |
+   +----v-----+     +----v-------------+       +-----------+
+   | channel  |     | registers,       |<------| tick and  |
+   | buffers  |     | command, staging |       | sweep     |
+   +----+-----+     +----+-------------+       +-----+-----+
+        |                | command                   | visits
+   +----v----------------v---------------------------v-----+
+   | arbiter: round robin over 10 sources, held turn,      |
+   | stream interlock, one issue every second cycle        |
+   +----+--------------------------------------------------+
+        | cycle 0: read                     cycle 7: write back
+   +----v-----------------------------+    +--------------------+
+   | recovery datapath, six stages:   |<-->| configuration,     |
+   | generation, vector and match     |    | state and counter  |
+   | recovery, timeout, latent error  |    | RAMs (256 streams) |
+   +----+-----------------------------+    +--------------------+
+        | cycle 8
+        v
+   8 answer ports
+```
+
+- 256 streams, each off, generate or recover, with its own configuration,
+  state and eight 32-bit counters in three one-port RAMs behind the project's
+  RAM wrapper.
+- Sequence generation modulo 65,536 with split and tag masks.
+- Vector recovery with a history of 2 to 32 and match recovery, the recovery
+  timeout, frames without an R-TAG passed or dropped by stream, and no loss
+  counted for numbers before the first one after a recovery reset.
+- Latent error detection with its test and reset periods, a sticky error per
+  stream and an interrupt.
+- Software commands (write configuration, reset generation, reset recovery,
+  clear counters, read) that are atomic with respect to frames.
+- A sweep that visits every stream once per tick.
+- One read-modify-write pipeline with a stream interlock and no bypass. Its
+  order rules were model-checked in Murphi (`make model`) before its RTL was
+  written, which changed the arbiter to hold the turn of a source that waits
+  for its stream.
+
+The FRER part of [doc/interface.rst](doc/interface.rst) specifies the unit,
+the register header is [sw/sag_frer_regs.h](sw/sag_frer_regs.h), the file list
+is `rtl/sag_frer.f`, and the models are in [model/](model/README.rst).
+
 ## Layout
 
 | Folder | Content |
 |---|---|
-| rtl/ | RTL, file list `sag.f`, package `sag_pkg.sv` |
-| dv/ | testbench, reference model, unit testbenches, RAM macro models |
+| rtl/ | RTL, file lists `sag.f` and `sag_frer.f`, packages `sag_pkg.sv` and `sag_frer_pkg.sv` |
+| dv/ | testbenches (`tb/` and `top_small/` for `sag_top`, `frer/` and `frer_small/` for the FRER unit), reference models, unit testbenches, RAM macro models |
+| model/ | Murphi models of the FRER unit's operations and pipeline |
 | doc/ | specification, verification guide, design review and known issues |
 | formal/ | reduced-size proofs |
 | syn/ | synthesis constraints, input-to-output path report |
@@ -91,31 +152,36 @@ which installs what the checks use and runs `make lint`, `make elab`,
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports, 16 streams) build, and the Verible format of every RTL file |
-| `make elab` | synthesis elaboration, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level test in the simulator, from a random initial register state |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports, 16 streams) build of both tops, the register headers, and the Verible format of every RTL file |
+| `make elab` | synthesis elaboration of both tops, refusing latches, loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test of both tops in the simulator, at full and reduced size, from a random initial register state |
 | `make regress SEEDS=N` | the random and traffic tests of `dv/tests/regress.txt` on seeds 1 to N |
 | `make coverage` | line and branch coverage in Verilator, and the bins of the testbench covergroups |
 | `make formal` | reduced-size proofs (2 ports, 16 streams) |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
-| `make synth` | full-size synthesis at the slow corner |
+| `make model` | the Murphi models of the FRER unit (needs the rumur package) |
+| `make synth` | full-size synthesis of both tops at the slow corner |
 | `make io-paths` | synthesis, then a timing report that must find no path from an input port to an output port and no output driven by logic |
 | `make equiv` | proof that the full-size synthesized netlist equals the RTL, with the RAM macros compared at their pins |
 | `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL |
 
-`.ci/run` took 46 minutes on eight cores for the released RTL, past the half
-hour that the continuous integration aims at, mostly in the unoptimized
-coverage build. `make pnr` lays out the whole block at full size. It takes longer than the
-continuous integration allows on two cores, so it runs outside it, as do
-`make regress`, `make synth`, `make io-paths` and `make equiv`.
+`.ci/run` runs coverage in one lane and the other checks in a second lane at
+the same time, each on half of the cores. On the RTL on main it took 34
+minutes on eight cores, with 192 CPU-minutes, while a layout run shared the
+machine for its first 20 minutes. Six tests were left out of coverage after
+that run, which saves about 34 CPU-minutes. The run on two cores was not
+measured. `make pnr` lays out the whole block at full size. It takes longer
+than the continuous integration allows on two cores, so it runs outside it,
+as do `make model`, `make regress`, `make synth`, `make io-paths` and
+`make equiv`.
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Each figure names the make target and the test that measured it. Simulation
-figures are from seed 1. Layout, synthesis and proof figures are from the
-released RTL.
+figures are from seed 1. Layout, synthesis and proof figures are from the RTL
+on main.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
@@ -130,21 +196,37 @@ released RTL.
 | Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Synthesis, full size, slow corner | no negative slack | met with 45 ps to spare (layout estimate) | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 193,274 cells, 42,085 registers, 71 macros | `make synth` |
-| Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,291 output bits reached from an input port, every output driven by a flop | `make io-paths` |
-| Synthesized netlist equal to the RTL | proved | proved for the whole block (193,274 cells) in 115 s | `make equiv` |
-| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +167.3 ps, TNS 0 | `make pnr` |
-| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.4 ps at BC, +10.1 ps at WC | `make pnr` |
+| Synthesis, full size, slow corner | no negative slack | met with 27 ps to spare (layout estimate) | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 200,964 cells, 44,022 registers, 72 macros | `make synth` |
+| Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,299 output bits reached from an input port, every output driven by a flop | `make io-paths` |
+| Synthesized netlist equal to the RTL | proved | proved for the whole block (200,964 cells) in 170 s | `make equiv` |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +135.0 ps, TNS 0 | `make pnr` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +1.2 ps at BC, +10.0 ps at WC | `make pnr` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr` |
-| Layout size | | 277,463 cells and 71 macros in a 413,421 um2 core, 40.9 % used | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved (215,416 cells) in 100 s | `make pnr` |
+| Layout size | | 291,156 cells and 72 macros in a 417,877 um2 core, 41.0 % used | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved (224,992 cells) in 203 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Reduced-size proofs | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
-| Line and branch coverage of the RTL | 90 % | 98.2 % of lines (3,099 of 3,157), 98.1 % of branches (3,673 of 3,746) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
+| Line and branch coverage of the RTL of both tops | 90 % | 98.6 % of lines (3,963 of 4,021), 98.4 % of branches (4,690 of 4,764) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
 | Covergroup bins of the top-level testbench | | 84 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
-| Unit and top-level tests | all pass | 163 passed, 0 failed, none marked as a known failure | `make test` |
+| Unit and top-level tests of both tops, at full and reduced size | all pass | 234 passed, 0 failed, none marked as a known failure | `make test` |
+
+### FRER unit
+
+| Quantity | Target | Measured | Where |
+|---|---|---|---|
+| Latency from acceptance to answer, one channel alone | 16 cycles | 9 cycles | `make test`, `tb_frer_top.frer_perf` |
+| Largest latency, 8 ports at line rate with 64-byte frames on one stream, the sweep and commands running | 96 cycles | 66 cycles | `make test`, `tb_frer_top.frer_perf` |
+| Longest time a ready stays low at that load | 96 cycles | 58 cycles | `make test`, `tb_frer_top.frer_perf` |
+| Sweep of 256 streams from its tick, at that load | 4,096 cycles | 554 cycles, 581 at `TICK_CYCLES` 4,096, no overrun | `make test`, `tb_frer_top.frer_perf` |
+| Largest latency and ready low with every channel and a command on one stream, back to back | 88 and 80 cycles (specified bound) | 79 and 71 cycles | `make test`, `tb_frer_top.frer_arb_turn` |
+| Channels ready after reset | 300 cycles | 256 cycles | `make test`, `tb_frer_top.frer_reset_midtraffic` |
+| Synthesis, full size, slow corner | no negative slack | met with 12 ps to spare (layout estimate) | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 18,921 cells, 7,458 registers, 3 macros | `make synth` |
+| Pipeline model (2 channels, 2 streams, command and sweep, full depth) | no error | 1,295,500 states, no error | `make model` |
+| Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
+| FRER mutants killed (rows M33 to M62) | 30, at most two waived | 26 killed, 4 waived as proved equivalent | `make mutants` |
 
 ## Known issues
 
