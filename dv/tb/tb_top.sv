@@ -192,6 +192,7 @@ module tb_top #(
     repeat (n) @(negedge clk);
   endtask
 
+  `include "tb_seed.svh"
   `include "tb_monitors.svh"
   `include "tb_coverage.svh"
   `include "tb_bench.svh"
