@@ -1,10 +1,2 @@
--F rtl/sag_frer.f
-dv/ram_models/fakeram_256x128.sv
-dv/ram_models/fakeram7_256x256.sv
-dv/tb/tb_apb_master.sv
---timescale 1ps/1ps
-+incdir+dv/frer
-dv/frer/sag_frer_ref_pkg.sv
-dv/frer/tb_frer_parser.sv
-dv/frer/tb_frer_top.sv
+-f dv/frer/files.f
 dv/frer_small/tb_frer_small.sv
