@@ -91,6 +91,7 @@ module sag_frer_pipe
   logic                                      cfg_write;
   logic     [HANDLE_BITS-1:0]                write_handle;
   logic     [HANDLE_BITS-1:0]                issue_handle;
+  logic     [HANDLE_BITS-1:0]                stream_handle;
   logic                                      answer;
   logic                                      dp_valid_r;
   frer_op_t                                  dp_op_r;
@@ -142,30 +143,29 @@ module sag_frer_pipe
     end
   end
 
+  // Share the handle of the state and counter access
+  always_comb begin
+    if (walk_r) begin
+      stream_handle = walk_handle_r;
+    end else if (write_back) begin
+      stream_handle = write_handle;
+    end else begin
+      stream_handle = issue_handle;
+    end
+  end
+
   always_comb begin
     o_state_en    = walk_r || write_back || i_issue_valid;
     o_state_we    = walk_r || write_back;
     o_state_wdata = walk_r ? INIT_STATE : i_dp_state;
-    if (walk_r) begin
-      o_state_addr = walk_handle_r;
-    end else if (write_back) begin
-      o_state_addr = write_handle;
-    end else begin
-      o_state_addr = issue_handle;
-    end
+    o_state_addr  = stream_handle;
   end
 
   always_comb begin
     o_counters_en    = walk_r || write_back || i_issue_valid;
     o_counters_we    = walk_r || write_back;
     o_counters_wdata = walk_r ? '0 : i_dp_counters;
-    if (walk_r) begin
-      o_counters_addr = walk_handle_r;
-    end else if (write_back) begin
-      o_counters_addr = write_handle;
-    end else begin
-      o_counters_addr = issue_handle;
-    end
+    o_counters_addr  = stream_handle;
   end
 
   // Delay the operation to meet its read data

@@ -146,17 +146,50 @@ module sag_switchover
     end
   end
 
+  // Compare a sample with a held time in two stages
+  //
+  // The ns part is strict where the held time must be passed rather than reached. The wrapped
+  // input forces the sample after a held time that wrapped below zero.
+  typedef struct packed {
+    logic hi_after;
+    logic hi_same;
+    logic lo_after;
+    logic lo_same;
+    logic ns_reached;
+  } time_compare_t;
+
+  function automatic time_compare_t compare_parts(input ptp_t sample, input ptp_t held,
+                                                  input logic ns_strict, input logic wrapped);
+    time_compare_t parts;
+    parts.hi_after   = (sample.sec[47:24] > held.sec[47:24]) || wrapped;
+    parts.hi_same    = sample.sec[47:24] == held.sec[47:24];
+    parts.lo_after   = sample.sec[23:0] > held.sec[23:0];
+    parts.lo_same    = sample.sec[23:0] == held.sec[23:0];
+    parts.ns_reached = ns_strict ? (sample.ns > held.ns) : (sample.ns >= held.ns);
+    return parts;
+  endfunction
+
+  function automatic logic combine_parts(input time_compare_t parts);
+    return parts.hi_after
+        || (parts.hi_same && (parts.lo_after || (parts.lo_same && parts.ns_reached)));
+  endfunction
+
   // Compare the start of the current hypercycle with A, B and the start D of the hypercycle
   // that ends at the pending boundary. An A before time zero wraps, so it counts as passed.
   // The decision lies far from a boundary, so the start may lag a wrap.
-  ptp_t       start_d_r;
-  logic [4:0] cmp_a_r;
-  logic [4:0] cmp_b_r;
-  logic [4:0] cmp_d_r;
-  logic       ge_a_r;
-  logic       ge_b_r;
-  logic       ge_d_r;
-  logic [1:0] ge_ok_r;
+  ptp_t                time_a;
+  ptp_t                time_b;
+  ptp_t                start_d_r;
+  time_compare_t       cmp_a_r;
+  time_compare_t       cmp_b_r;
+  time_compare_t       cmp_d_r;
+  logic                ge_a_r;
+  logic                ge_b_r;
+  logic                ge_d_r;
+  logic          [1:0] ge_ok_r;
+
+  assign time_a = '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
+  assign time_b = '{sec: {bsec_hi_r, bsec_lo_r}, ns: bns_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,30 +202,12 @@ module sag_switchover
       ge_ok_r <= '0;
     end else begin
       ge_ok_r <= {ge_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
-      cmp_a_r <= {
-        (i_cycle_start.sec[47:24] > asec_hi_r) || ((csec_r[47:24] == '0) && alo_borrow_r),
-        i_cycle_start.sec[47:24] == asec_hi_r,
-        i_cycle_start.sec[23:0] > asec_lo_r,
-        i_cycle_start.sec[23:0] == asec_lo_r,
-        i_cycle_start.ns >= ans_r
-      };
-      cmp_b_r <= {
-        i_cycle_start.sec[47:24] > bsec_hi_r,
-        i_cycle_start.sec[47:24] == bsec_hi_r,
-        i_cycle_start.sec[23:0] > bsec_lo_r,
-        i_cycle_start.sec[23:0] == bsec_lo_r,
-        i_cycle_start.ns >= bns_r
-      };
-      cmp_d_r <= {
-        i_cycle_start.sec[47:24] > start_d_r.sec[47:24],
-        i_cycle_start.sec[47:24] == start_d_r.sec[47:24],
-        i_cycle_start.sec[23:0] > start_d_r.sec[23:0],
-        i_cycle_start.sec[23:0] == start_d_r.sec[23:0],
-        i_cycle_start.ns >= start_d_r.ns
-      };
-      ge_a_r <= cmp_a_r[4] || (cmp_a_r[3] && (cmp_a_r[2] || (cmp_a_r[1] && cmp_a_r[0])));
-      ge_b_r <= cmp_b_r[4] || (cmp_b_r[3] && (cmp_b_r[2] || (cmp_b_r[1] && cmp_b_r[0])));
-      ge_d_r <= cmp_d_r[4] || (cmp_d_r[3] && (cmp_d_r[2] || (cmp_d_r[1] && cmp_d_r[0])));
+      cmp_a_r <= compare_parts(i_cycle_start, time_a, 1'b0, (csec_r[47:24] == '0) && alo_borrow_r);
+      cmp_b_r <= compare_parts(i_cycle_start, time_b, 1'b0, 1'b0);
+      cmp_d_r <= compare_parts(i_cycle_start, start_d_r, 1'b0, 1'b0);
+      ge_a_r  <= combine_parts(cmp_a_r);
+      ge_b_r  <= combine_parts(cmp_b_r);
+      ge_d_r  <= combine_parts(cmp_d_r);
     end
   end
 
@@ -239,7 +254,7 @@ module sag_switchover
       if (ge_a_r) begin
         start_d_r <= i_cycle_start;
       end else begin
-        start_d_r <= '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
+        start_d_r <= time_a;
       end
     end
   end
@@ -263,10 +278,10 @@ module sag_switchover
   // Compare every valid time sample with B_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
-  logic [4:0] cmp_t_r;
-  logic       probe_ok_r;
-  logic       due_next_r;
-  logic       due_r;
+  time_compare_t cmp_t_r;
+  logic          probe_ok_r;
+  logic          due_next_r;
+  logic          due_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,20 +290,13 @@ module sag_switchover
       due_r      <= 1'b0;
     end else begin
       probe_ok_r <= i_probe_valid;
-      due_next_r <= probe_ok_r
-          && (cmp_t_r[4] || (cmp_t_r[3] && (cmp_t_r[2] || (cmp_t_r[1] && cmp_t_r[0]))));
-      due_r <= due_next_r;
+      due_next_r <= probe_ok_r && combine_parts(cmp_t_r);
+      due_r      <= due_next_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cmp_t_r <= {
-      i_probe_time.sec[47:24] > bd_r.sec[47:24],
-      i_probe_time.sec[47:24] == bd_r.sec[47:24],
-      i_probe_time.sec[23:0] > bd_r.sec[23:0],
-      i_probe_time.sec[23:0] == bd_r.sec[23:0],
-      i_probe_time.ns > bd_r.ns
-    };
+    cmp_t_r <= compare_parts(i_probe_time, bd_r, 1'b1, 1'b0);
   end
 
   // Decide and swap for the next output cycle
