@@ -819,6 +819,62 @@ offset 0 nor the hypercycle end has 2k + 1 entries, so 127 isolated windows
 fit. A port that needs more than 256 entries rejects the commit with
 ``F_OVERFLOW`` and its port as index. Exactly 256 entries is legal.
 
+List end owners
+~~~~~~~~~~~~~~~
+
+Beside each list the compiler records the stream whose window holds the last
+slot (31,249) of the hypercycle, the tail owner, and the stream whose window
+holds slot 0, the head owner. Both are kept per port in registers of the bank,
+written with the list length and swapped with it. An owner is all zero when no
+window holds its slot, and after reset.
+
+.. list-table:: Owner encoding
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11]
+     - valid, a placed window holds the slot
+   * - [10:8]
+     - class of the stream
+   * - [7:0]
+     - stream index
+
+The offset is below the period and the bound at most the period, so only the
+last instance of a stream, ``N - 1``, can reach the end of the hypercycle. For
+every placed stream and egress port the compiler reads that instance's
+placement record, alongside the filter table walk. With ``s`` the start slot
+of the record and ``L`` the window length, the window is the tail owner when
+``s >= 31,250 - L`` and the head owner when ``s > 31,250 - L`` or ``s = 0``.
+A head owner is therefore also the tail owner of its list, unless its window
+starts at slot 0.
+
+Each port executor compares the tail owner of the active bank with the head
+owner of the new bank in a register stage of its own, and the result applies
+from the decision of a switch to its boundary. The two match when the tail
+owner is valid and all 12 bits are equal.
+
+.. list-table:: Owner signals
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``o_tail``, ``o_head``
+     - compiler, banks
+     - owners of the list just compiled, per port, valid with ``o_done``
+   * - ``o_rec_en``, ``o_rec_addr``
+     - compiler, banks
+     - shadow placement record reads, one cycle latency, shared with the
+       allocator, which is idle during the compile
+   * - ``o_act_tail``
+     - banks, port executor
+     - tail owner of the active bank
+   * - ``o_new_head``
+     - banks, port executor
+     - head owner of the shadow bank, the new list while a switch is pending
+
 Performance
 -----------
 
@@ -1073,11 +1129,20 @@ that still runs on the old list. Hold is therefore at least what the new list
 asks for in its final run, however many entries the run spans, and preemptable
 traffic continues between the new list's earlier windows for any
 ``SWITCH_MARGIN``.
-The time until a gate group closes is capped at the distance to the
-boundary plus the time for which entry 0 of the new list keeps that group
-open, which is zero when entry 0 closes it. The same holds for the first
-switch after reset, where the old state is the default gate register with hold
-released.
+The time until a gate group closes is capped at the distance to the boundary.
+The cap of the port's scheduled classes is extended by the time for which
+entry 0 of the new list keeps them open only when the window that holds the
+last slot of the active list and the window that holds slot 0 of the new list
+belong to the same stream, with the same stream index and class (see list end
+owners), because only then does a window go on across the switch. Otherwise a
+frame that ran past the boundary would end in the window of another stream.
+The classes that the port does not schedule are capped at the distance to the
+boundary plus the time for which entry 0 of the new list keeps them open,
+which is zero when entry 0 closes them. The first switch after reset has no
+tail owner, so the scheduled classes take no extension. Until that switch no
+class of the port counts as scheduled, and every class follows the rule of the
+unscheduled ones, with the default gate register and hold released as the old
+state.
 
 The decision, the late flag and the switch follow the time of the output
 cycles as defined under time and gate execution, so in holdover they use the

@@ -23,6 +23,10 @@ module sag_banks_drv;
   logic        [     PORTS-1:0][ GCL_CNT_W-1:0] count;
   logic        [     PORTS-1:0][ GCL_CNT_W-1:0] shadow_count;
   logic        [     PORTS-1:0][ GCL_CNT_W-1:0] active_count;
+  owner_t      [     PORTS-1:0]                 tail;
+  owner_t      [     PORTS-1:0]                 head;
+  owner_t      [     PORTS-1:0]                 act_tail;
+  owner_t      [     PORTS-1:0]                 new_head;
   logic        [     PORTS-1:0]                 ex_act_en;
   logic        [     PORTS-1:0][GCL_ADDR_W-1:0] ex_act_addr;
   gcl_entry_t  [     PORTS-1:0]                 ex_act_data;
@@ -87,6 +91,10 @@ module sag_banks_drv;
       .i_count        (count),
       .o_shadow_count (shadow_count),
       .o_active_count (active_count),
+      .i_tail         (tail),
+      .i_head         (head),
+      .o_act_tail     (act_tail),
+      .o_new_head     (new_head),
       .i_ex_act_en    (ex_act_en),
       .i_ex_act_addr  (ex_act_addr),
       .o_ex_act_data  (ex_act_data),
@@ -135,6 +143,10 @@ module sag_banks_drv;
       .i_count        (count),
       .o_shadow_count (shadow_count),
       .o_active_count (active_count),
+      .i_tail         (tail),
+      .i_head         (head),
+      .o_act_tail     (act_tail),
+      .o_new_head     (new_head),
       .i_ex_act_en    (ex_act_en),
       .i_ex_act_addr  (ex_act_addr),
       .o_ex_act_data  (ex_act_data),
@@ -213,6 +225,8 @@ module sag_banks_drv;
         alc_rec_en[p]   <= ($urandom % 2) == 0;
         alc_rec_addr[p] <= REC_W'($urandom % 4);
         count[p]        <= GCL_CNT_W'($urandom);
+        tail[p]         <= owner_t'($urandom);
+        head[p]         <= owner_t'($urandom);
       end
       count_valid <= !swap_nxt && ($urandom % 8) == 0;
       ft_we       <= !swap_nxt && ($urandom % 3) == 0;

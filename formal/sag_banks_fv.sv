@@ -15,6 +15,8 @@ module sag_banks_fv
     input gcl_entry_t [     PORTS-1:0]                 i_gcl_wdata,
     input logic                                        i_count_valid,
     input logic       [     PORTS-1:0][ GCL_CNT_W-1:0] i_count,
+    input owner_t     [     PORTS-1:0]                 i_tail,
+    input owner_t     [     PORTS-1:0]                 i_head,
     input logic       [     PORTS-1:0]                 i_ex_act_en,
     input logic       [     PORTS-1:0][GCL_ADDR_W-1:0] i_ex_act_addr,
     input logic       [     PORTS-1:0]                 i_ex_new_en,
@@ -59,6 +61,8 @@ module sag_banks_fv
   logic                                  bank;
   logic       [PORTS-1:0][GCL_CNT_W-1:0] shadow_count;
   logic       [PORTS-1:0][GCL_CNT_W-1:0] active_count;
+  owner_t     [PORTS-1:0]                act_tail;
+  owner_t     [PORTS-1:0]                new_head;
   gcl_entry_t [PORTS-1:0]                ex_act_data;
   gcl_entry_t [PORTS-1:0]                ex_new_data;
   logic       [PORTS-1:0][   SLOT_W-1:0] rec_rdata;
@@ -87,6 +91,10 @@ module sag_banks_fv
       .i_count        (i_count),
       .o_shadow_count (shadow_count),
       .o_active_count (active_count),
+      .i_tail         (i_tail),
+      .i_head         (i_head),
+      .o_act_tail     (act_tail),
+      .o_new_head     (new_head),
       .i_ex_act_en    (i_ex_act_en),
       .i_ex_act_addr  (i_ex_act_addr),
       .o_ex_act_data  (ex_act_data),
@@ -152,6 +160,29 @@ module sag_banks_fv
     count_q        <= i_count;
     shadow_count_q <= shadow_count;
     active_count_q <= active_count;
+  end
+
+  // Model the list end owners, which swap and load with the counts
+  owner_t [PORTS-1:0] sh_tail_m;
+  owner_t [PORTS-1:0] sh_head_m;
+  owner_t [PORTS-1:0] ac_tail_m;
+  owner_t [PORTS-1:0] ac_head_m;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      sh_tail_m <= '0;
+      sh_head_m <= '0;
+      ac_tail_m <= '0;
+      ac_head_m <= '0;
+    end else if (i_swap) begin
+      sh_tail_m <= ac_tail_m;
+      sh_head_m <= ac_head_m;
+      ac_tail_m <= sh_tail_m;
+      ac_head_m <= sh_head_m;
+    end else if (i_count_valid) begin
+      sh_tail_m <= i_tail;
+      sh_head_m <= i_head;
+    end
   end
 
   // Model the word at the symbolic address in the shadow and the active copy
@@ -299,6 +330,9 @@ module sag_banks_fv
         a_count_hold : assert (shadow_count == shadow_count_q && active_count == active_count_q);
       end
 
+      // Give the active list's tail owner and the new list's head owner
+      a_owners : assert (act_tail == ac_tail_m && new_head == sh_head_m);
+
       // Return the word last written while that copy was the shadow
       if (chk_act_r) begin
         a_act_data : assert (ex_act_data[port_r] == exp_act_r);
@@ -339,6 +373,7 @@ module sag_banks_fv
       if (rec_sh_known_r) begin
         assert (rec_ram[port_r][!bank] == rec_sh_r);
       end
+      assert (u_dut.shadow_tail_r == sh_tail_m && u_dut.active_head_r == ac_head_m);
 `endif
     end
   end

@@ -19,6 +19,10 @@ module sag_banks_props
     input logic       [     PORTS-1:0][ GCL_CNT_W-1:0] i_count,
     input logic       [     PORTS-1:0][ GCL_CNT_W-1:0] o_shadow_count,
     input logic       [     PORTS-1:0][ GCL_CNT_W-1:0] o_active_count,
+    input owner_t     [     PORTS-1:0]                 i_tail,
+    input owner_t     [     PORTS-1:0]                 i_head,
+    input owner_t     [     PORTS-1:0]                 o_act_tail,
+    input owner_t     [     PORTS-1:0]                 o_new_head,
     input logic       [     PORTS-1:0]                 i_ex_act_en,
     input logic       [     PORTS-1:0][GCL_ADDR_W-1:0] i_ex_act_addr,
     input gcl_entry_t [     PORTS-1:0]                 o_ex_act_data,
@@ -150,6 +154,38 @@ module sag_banks_props
       o_shadow_count
   ) && $stable(
       o_active_count
+  ));
+
+  // Keep the tail owner of the new list, which shows only once it is active
+  owner_t [PORTS-1:0] sh_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sh_tail_r <= '0;
+    end else if (i_swap) begin
+      sh_tail_r <= o_act_tail;
+    end else if (i_count_valid) begin
+      sh_tail_r <= i_tail;
+    end
+  end
+
+  // Load the owners with the counts and exchange them at a swap
+  p_owner_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_swap && i_count_valid |=> o_new_head == $past(
+      i_head
+  ) && $stable(
+      o_act_tail
+  ));
+  p_owner_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |=> o_act_tail == $past(
+      sh_tail_r
+  ));
+  p_owner_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_swap && !i_count_valid |=> $stable(
+      o_new_head
+  ) && $stable(
+      o_act_tail
   ));
 
   // Return the word last written while that copy was the shadow

@@ -24,6 +24,12 @@ module sag_banks
     output logic       [PORTS-1:0][ GCL_CNT_W-1:0] o_shadow_count,
     output logic       [PORTS-1:0][ GCL_CNT_W-1:0] o_active_count,
 
+    // List end owners from the compiler, beside the list lengths
+    input  owner_t [PORTS-1:0] i_tail,
+    input  owner_t [PORTS-1:0] i_head,
+    output owner_t [PORTS-1:0] o_act_tail,
+    output owner_t [PORTS-1:0] o_new_head,
+
     // Executor reads of the active and of the new list, one cycle latency
     input  logic       [PORTS-1:0]                 i_ex_act_en,
     input  logic       [PORTS-1:0][GCL_ADDR_W-1:0] i_ex_act_addr,
@@ -81,6 +87,10 @@ module sag_banks
   logic       [PORTS-1:0]                            flt_old;
   logic       [PORTS-1:0][GCL_CNT_W-1:0]             shadow_count_r;
   logic       [PORTS-1:0][GCL_CNT_W-1:0]             active_count_r;
+  owner_t     [PORTS-1:0]                            shadow_tail_r;
+  owner_t     [PORTS-1:0]                            shadow_head_r;
+  owner_t     [PORTS-1:0]                            active_tail_r;
+  owner_t     [PORTS-1:0]                            active_head_r;
 
   // Read-back
   rb_state_e                                         rb_state_r;
@@ -124,6 +134,27 @@ module sag_banks
   assign o_bank         = bank_r;
   assign o_shadow_count = shadow_count_r;
   assign o_active_count = active_count_r;
+
+  // Swap the list end owners with the lengths
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_tail_r <= '0;
+      shadow_head_r <= '0;
+      active_tail_r <= '0;
+      active_head_r <= '0;
+    end else if (i_swap) begin
+      shadow_tail_r <= active_tail_r;
+      shadow_head_r <= active_head_r;
+      active_tail_r <= shadow_tail_r;
+      active_head_r <= shadow_head_r;
+    end else if (i_count_valid) begin
+      shadow_tail_r <= i_tail;
+      shadow_head_r <= i_head;
+    end
+  end
+
+  assign o_act_tail = active_tail_r;
+  assign o_new_head = shadow_head_r;
 
   // Per-port lists and placement records
   for (genvar p = 0; p < PORTS; p++) begin : g_port

@@ -41,6 +41,10 @@ module sag_gate_unit
     input  logic       [PORTS-1:0][ GCL_CNT_W-1:0] i_shadow_count,
     input  logic       [PORTS-1:0][ GCL_CNT_W-1:0] i_active_count,
 
+    // Owners of the active list's last slot and the new list's first slot
+    input owner_t [PORTS-1:0] i_act_tail,
+    input owner_t [PORTS-1:0] i_new_head,
+
     // Gate outputs and time until close, per port
     output logic [ PORTS-1:0][ 7:0] o_gate_state,
     output logic [ PORTS-1:0]       o_hold,
@@ -212,6 +216,8 @@ module sag_gate_unit
         .i_new_data     (i_ex_new_data[p]),
         .i_shadow_count (i_shadow_count[p]),
         .i_active_count (i_active_count[p]),
+        .i_act_tail     (i_act_tail[p]),
+        .i_new_head     (i_new_head[p]),
         .o_gate         (o_gate_state[p]),
         .o_hold         (o_hold[p]),
         .o_close_sched  (o_close_sched[p]),

@@ -190,6 +190,13 @@ package sag_pkg;
     logic [POS_W-1:0] start_ns;
   } gcl_entry_t;
 
+  // Stream whose window holds the first or the last slot of a list
+  typedef struct packed {
+    logic               valid;
+    logic [CLASS_W-1:0] cls;
+    logic [7:0]         idx;
+  } owner_t;
+
   // Filter table entry
   typedef struct packed {
     logic [11:0]        rsvd;

@@ -44,6 +44,10 @@ module sag_port_exec
     input  logic       [ GCL_CNT_W-1:0] i_shadow_count,
     input  logic       [ GCL_CNT_W-1:0] i_active_count,
 
+    // Owners of the active list's last slot and the new list's first slot
+    input owner_t i_act_tail,
+    input owner_t i_new_head,
+
     // Outputs of the current cycle
     output logic [ 7:0] o_gate,
     output logic        o_hold,
@@ -119,6 +123,8 @@ module sag_port_exec
       .o_new_addr     (o_new_addr),
       .i_new_data     (i_new_data),
       .i_shadow_count (i_shadow_count),
+      .i_act_tail     (i_act_tail),
+      .i_new_head     (i_new_head),
       .o_ne0          (ne0_r),
       .o_ne1          (ne1_r),
       .o_ne2          (ne2_r),

@@ -26,6 +26,10 @@ module sag_port_exec_switch
     input  gcl_entry_t                  i_new_data,
     input  logic       [ GCL_CNT_W-1:0] i_shadow_count,
 
+    // Owners of the active list's last slot and the new list's first slot
+    input owner_t i_act_tail,
+    input owner_t i_new_head,
+
     // First entries and window of the new list as it stands right after the switch
     output gcl_entry_t                 o_ne0,
     output gcl_entry_t                 o_ne1,
@@ -188,6 +192,21 @@ module sag_port_exec_switch
     endcase
   end
 
+  // Compare the owners of the two list ends
+  //
+  // The scheduled group may stay open past the boundary only where the window that holds the
+  // last slot of the active list and the one that holds slot 0 of the new list belong to the
+  // same stream. Otherwise a frame of the old list would run into another stream's window.
+  logic same_owner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_owner_r <= 1'b0;
+    end else begin
+      same_owner_r <= i_act_tail.valid && (i_act_tail == i_new_head);
+    end
+  end
+
   // Precompute the window of the new list as it stands right after the switch
   pre_a_t           new_a_r;
   pre_c_t           new_c_r;
@@ -203,7 +222,7 @@ module sag_port_exec_switch
     logic [POS_W:0] e0_len;
     e0_len = (ncount_r == GCL_CNT_W'(1)) ? EX_CYCLE : {1'b0, ne1_r.start_ns};
     ne1_eff_r <= e0_len;
-    y_s_r <= |(ne0_r.gate & i_sched) ? clamp(EX_D_W'(e0_len)) : 17'd0;
+    y_s_r <= (same_owner_r && |(ne0_r.gate & i_sched)) ? clamp(EX_D_W'(e0_len)) : 17'd0;
     y_o_r <= |(ne0_r.gate & ~i_sched) ? clamp(EX_D_W'(e0_len)) : 17'd0;
     new_a_r <= pre_a(
         ne0_r,

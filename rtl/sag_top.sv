@@ -148,6 +148,14 @@ module sag_top
   logic       [  PORTS-1:0]                 ex_new_en;
   logic       [  PORTS-1:0][GCL_ADDR_W-1:0] ex_new_addr;
   gcl_entry_t [  PORTS-1:0]                 ex_new_data;
+  owner_t     [  PORTS-1:0]                 cmp_tail;
+  owner_t     [  PORTS-1:0]                 cmp_head;
+  owner_t     [  PORTS-1:0]                 act_tail;
+  owner_t     [  PORTS-1:0]                 new_head;
+  logic       [  PORTS-1:0]                 cmp_rec_en;
+  logic       [  PORTS-1:0][     REC_W-1:0] cmp_rec_addr;
+  logic       [  PORTS-1:0]                 shd_rec_en;
+  logic       [  PORTS-1:0][     REC_W-1:0] shd_rec_addr;
   logic       [  PORTS-1:0]                 rec_en;
   logic       [  PORTS-1:0]                 rec_we;
   logic       [  PORTS-1:0][     REC_W-1:0] rec_addr;
@@ -448,8 +456,20 @@ module sag_top
       .i_placed       (placed),
       .o_ft_we        (ft_we),
       .o_ft_addr      (ft_addr),
-      .o_ft_wdata     (ft_wdata)
+      .o_ft_wdata     (ft_wdata),
+      .o_rec_en       (cmp_rec_en),
+      .o_rec_addr     (cmp_rec_addr),
+      .i_rec_rdata    (rec_rdata),
+      .o_tail         (cmp_tail),
+      .o_head         (cmp_head)
   );
+
+  // Share the shadow record port, the allocator being idle while the compiler reads
+  assign shd_rec_en = rec_en | cmp_rec_en;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_shd_rec
+    assign shd_rec_addr[p] = cmp_rec_en[p] ? cmp_rec_addr[p] : rec_addr[p];
+  end
 
   sag_banks #(
       .PORTS  (PORTS),
@@ -466,15 +486,19 @@ module sag_top
       .i_count        (entry_count),
       .o_shadow_count (shadow_count),
       .o_active_count (active_count),
+      .i_tail         (cmp_tail),
+      .i_head         (cmp_head),
+      .o_act_tail     (act_tail),
+      .o_new_head     (new_head),
       .i_ex_act_en    (ex_act_en),
       .i_ex_act_addr  (ex_act_addr),
       .o_ex_act_data  (ex_act_data),
       .i_ex_new_en    (ex_new_en),
       .i_ex_new_addr  (ex_new_addr),
       .o_ex_new_data  (ex_new_data),
-      .i_rec_en       (rec_en),
+      .i_rec_en       (shd_rec_en),
       .i_rec_we       (rec_we),
-      .i_rec_addr     (rec_addr),
+      .i_rec_addr     (shd_rec_addr),
       .i_rec_wdata    (rec_wdata),
       .o_rec_rdata    (rec_rdata),
       .i_flt_rec_en   (flt_rec_en),
@@ -528,6 +552,8 @@ module sag_top
       .i_ex_new_data   (ex_new_data),
       .i_shadow_count  (shadow_count),
       .i_active_count  (active_count),
+      .i_act_tail      (act_tail),
+      .i_new_head      (new_head),
       .o_gate_state    (o_gate_state),
       .o_hold          (o_hold),
       .o_close_sched   (close_sched),
@@ -611,6 +637,8 @@ module sag_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {val_desc_en, alc_desc_en, cmp_desc_en}
   ));
+  a_rec_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((rec_en | rec_we) & cmp_rec_en) == '0);
   a_rb_target_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rb_req |-> rb_target inside {RB_GCL, RB_FILTER, RB_RECORD, RB_COUNTERS});

@@ -71,6 +71,8 @@ module tb_gate_unit;
   gcl_entry_t [PORTS-1:0]       ex_new_data;
   logic       [PORTS-1:0][ 8:0] shadow_count;
   logic       [PORTS-1:0][ 8:0] active_count;
+  owner_t     [PORTS-1:0]       act_tail;
+  owner_t     [PORTS-1:0]       new_head;
   logic       [PORTS-1:0][ 7:0] gate_state;
   logic       [PORTS-1:0]       hold;
   logic       [PORTS-1:0][15:0] close_sched;
@@ -112,6 +114,8 @@ module tb_gate_unit;
       .i_ex_new_data   (ex_new_data),
       .i_shadow_count  (shadow_count),
       .i_active_count  (active_count),
+      .i_act_tail      (act_tail),
+      .i_new_head      (new_head),
       .o_gate_state    (gate_state),
       .o_hold          (hold),
       .o_close_sched   (close_sched),
@@ -129,10 +133,14 @@ module tb_gate_unit;
   gcl_entry_t       lists  [NL][PORTS] [256];
   int               lcnt   [NL][PORTS];
   logic       [7:0] lsched [NL][PORTS];
+  logic      [11:0] ltail  [NL][PORTS];
+  logic      [11:0] lhead  [NL][PORTS];
 
   // Bank model, list RAMs answer one cycle after a read
   gcl_entry_t       mem    [ 2][PORTS] [256];
   int               mcnt   [ 2][PORTS];
+  logic      [11:0] mtail  [ 2][PORTS];
+  logic      [11:0] mhead  [ 2][PORTS];
   logic             bank_r;
 
   always_ff @(posedge clk) begin
@@ -151,6 +159,8 @@ module tb_gate_unit;
     for (int p = 0; p < PORTS; p++) begin
       active_count[p] = 9'(mcnt[bank_r][p]);
       shadow_count[p] = 9'(mcnt[!bank_r][p]);
+      act_tail[p]     = mtail[bank_r][p];
+      new_head[p]     = mhead[!bank_r][p];
     end
   end
 
@@ -407,11 +417,28 @@ module tb_gate_unit;
     end
   endtask
 
+  // Give the list ends owners, so that a switch meets the same stream on some ports, and
+  // another class, another stream or no stream on the others
+  function automatic void set_owners(input int li, input int p);
+    ltail[li][p] = {1'b1, 3'(p), 8'(10 + p)};
+    lhead[li][p] = ltail[li][p];
+    if ((p + li) % 3 == 0) lhead[li][p] = {1'b1, 3'(p + 1), 8'(10 + p)};
+    else if ((p + li) % 3 == 1 && p % 2 == 0) lhead[li][p] = {1'b1, 3'(p), 8'(60 + li)};
+    if (p == 5 && li % 2 == 1) ltail[li][p] = '0;
+  endfunction
+
+  // The scheduled group stays open past the boundary only for the same stream
+  function automatic bit same_owner(input int p);
+    return m_act && ltail[m_cur][p][11] && ltail[m_cur][p] == lhead[m_new][p];
+  endfunction
+
   // Load the shadow bank
   task automatic load_shadow(input int li);
     for (int p = 0; p < PORTS; p++) begin
       for (int i = 0; i < lcnt[li][p]; i++) mem[!bank_r][p][i] = lists[li][p][i];
       mcnt[!bank_r][p] = lcnt[li][p];
+      mtail[!bank_r][p] = ltail[li][p];
+      mhead[!bank_r][p] = lhead[li][p];
     end
   endtask
 
@@ -1111,7 +1138,8 @@ module tb_gate_unit;
       end else if (!m_act) begin
         g_exp[p]  = cfg.port_cfg[p].dflt;
         h_exp[p]  = win && new_hold(m_new, p, px);
-        cs_exp[p] = win ? sat16((CYC - pk) + open_time0(m_new, p, smask)) : 64'shFFFF;
+        cs_exp[p] = win ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+                        : 64'shFFFF;
         co_exp[p] = win ? sat16((CYC - pk) + open_time0(m_new, p, ~smask)) : 64'shFFFF;
       end else begin
         int j;
@@ -1131,8 +1159,9 @@ module tb_gate_unit;
         end
         cs = close_of(m_cur, p, j, xabs, b, tk, smask);
         co = close_of(m_cur, p, j, xabs, b, tk, ~smask);
-        if (win && cs > 0 && cs > (CYC - pk) + open_time0(m_new, p, smask)) begin
-          cs = (CYC - pk) + open_time0(m_new, p, smask);
+        if (win && cs > 0 && cs > (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+        begin
+          cs = (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0);
         end
         if (win && co > 0 && co > (CYC - pk) + open_time0(m_new, p, ~smask)) begin
           co = (CYC - pk) + open_time0(m_new, p, ~smask);
@@ -1278,6 +1307,7 @@ module tb_gate_unit;
     m_new = 1;
     m_cur = 0;
     for (int p = 0; p < PORTS; p++) m_sched[p] = '0;
+    for (int li = 0; li < NL; li++) for (int p = 0; p < PORTS; p++) set_owners(li, p);
     cfg = '0;
     ccfg = '0;
     base_written = 1'b0;
@@ -1292,6 +1322,10 @@ module tb_gate_unit;
       mcnt[1][p]   = 1;
       mem[0][p][0] = '0;
       mem[1][p][0] = '0;
+      mtail[0][p]  = '0;
+      mtail[1][p]  = '0;
+      mhead[0][p]  = '0;
+      mhead[1][p]  = '0;
     end
     #1;
     cfg.base_ns = 30'(base0);

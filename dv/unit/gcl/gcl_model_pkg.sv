@@ -122,4 +122,19 @@ package gcl_model_pkg;
     return e;
   endfunction
 
+  // Whether the record of the last instance holds the last slot or slot 0 of the hypercycle.
+  // The window length follows its definition, ceil((8 * (bytes + 20) + guard) / 256).
+  function automatic void end_hits(bit [31:0] w1, int guard, int slot, output bit tail,
+                                   output bit head);
+    int len;
+    len = (8 * (int'(w1[26:16]) + 20) + guard + SLOT - 1) / SLOT;
+    tail = slot + len >= NSLOTS;
+    head = slot + len > NSLOTS || slot == 0;
+  endfunction
+
+  // Instance whose window can reach the end of the hypercycle
+  function automatic int last_instance(bit [31:0] w1);
+    return 8000 / int'(w1[13:0]) - 1;
+  endfunction
+
 endpackage

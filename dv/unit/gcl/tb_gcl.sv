@@ -39,6 +39,11 @@ module tb_gcl;
   logic                             cmp_ft_we;
   logic [IDX_W-1:0]                 cmp_ft_addr;
   ft_entry_t                        cmp_ft_wdata;
+  logic [PORTS-1:0]                 cmp_rec_en;
+  logic [PORTS-1:0][REC_W-1:0]      cmp_rec_addr;
+  logic [PORTS-1:0][SLOT_W-1:0]     cmp_rec_rdata;
+  owner_t [PORTS-1:0]               cmp_tail;
+  owner_t [PORTS-1:0]               cmp_head;
 
   // Banks, driven by the compiler or by the test
   logic                             swap;
@@ -83,6 +88,10 @@ module tb_gcl;
   logic [11:0]                      rb_index;
   logic                             rb_ack;
   logic [63:0]                      rb_data;
+  owner_t [PORTS-1:0]               tb_tail;
+  owner_t [PORTS-1:0]               tb_head;
+  owner_t [PORTS-1:0]               act_tail;
+  owner_t [PORTS-1:0]               new_head;
 
   sag_gcl_compiler #(
     .PORTS   (PORTS),
@@ -108,7 +117,12 @@ module tb_gcl;
     .i_placed        (placed),
     .o_ft_we         (cmp_ft_we),
     .o_ft_addr       (cmp_ft_addr),
-    .o_ft_wdata      (cmp_ft_wdata)
+    .o_ft_wdata      (cmp_ft_wdata),
+    .o_rec_en        (cmp_rec_en),
+    .o_rec_addr      (cmp_rec_addr),
+    .i_rec_rdata     (cmp_rec_rdata),
+    .o_tail          (cmp_tail),
+    .o_head          (cmp_head)
   );
 
   assign gcl_we    = cmp_gcl_we | tb_gcl_we;
@@ -132,6 +146,10 @@ module tb_gcl;
     .i_count         (cmp_done ? cmp_count : tb_count),
     .o_shadow_count  (shadow_count),
     .o_active_count  (active_count),
+    .i_tail          (cmp_done ? cmp_tail : tb_tail),
+    .i_head          (cmp_done ? cmp_head : tb_head),
+    .o_act_tail      (act_tail),
+    .o_new_head      (new_head),
     .i_ex_act_en     (ex_act_en),
     .i_ex_act_addr   (ex_act_addr),
     .o_ex_act_data   (ex_act_data),
@@ -189,6 +207,22 @@ module tb_gcl;
     end
   end
 
+  // Answer the compiler's record reads a cycle later, with noise when idle. Every slot that is
+  // not set by a test lies clear of both list ends.
+  logic [SLOT_W-1:0] own_rec [PORTS][STREAMS*MAX_INST];
+  int                own_rd_n [PORTS][STREAMS];
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rec
+    always @(posedge i_clk) begin
+      if (i_rst_n && cmp_rec_en[p]) begin
+        cmp_rec_rdata[p] <= own_rec[p][cmp_rec_addr[p]];
+        check_rec_read(p, int'(cmp_rec_addr[p]));
+      end else begin
+        cmp_rec_rdata[p] <= SLOT_W'($urandom);
+      end
+    end
+  end
+
   always @(posedge i_clk) begin
     if (desc_en) begin
       desc_data <= {desc_words[desc_idx][3], desc_words[desc_idx][2],
@@ -225,6 +259,73 @@ module tb_gcl;
       $finish;
     end
   end
+
+  // A record read must be of the last instance of a placed stream on one of its ports
+  function automatic void check_rec_read(int p, int addr);
+    int i;
+    int inst;
+    i = addr / MAX_INST;
+    inst = addr % MAX_INST;
+    own_rd_n[p][i]++;
+    if (!(desc_words[i][3][31] && placed[i] && desc_words[i][0][16 + p])) begin
+      fail($sformatf("port %0d read the record of stream %0d, not placed there", p, i));
+    end else if (inst != last_instance(desc_words[i][1])) begin
+      fail($sformatf("port %0d read instance %0d of stream %0d, expected %0d", p, inst, i,
+                     last_instance(desc_words[i][1])));
+    end
+  endfunction
+
+  // Records clear of the list ends
+  function automatic void clear_records();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int j = 0; j < STREAMS * MAX_INST; j++) begin
+        own_rec[p][j] = SLOT_W'($urandom_range(1, NSLOTS - 100));
+      end
+    end
+  endfunction
+
+  // Give each port at most one stream that reaches the end, wraps or starts at slot 0
+  function automatic void random_owners();
+    clear_records();
+    ccfg.start_guard = 11'($urandom_range(16, 2047));
+    for (int p = 0; p < PORTS; p++) begin
+      int i;
+      int len;
+      if ($urandom_range(0, 3) == 0) continue;
+      i = -1;
+      for (int t = 0; t < 64 && i < 0; t++) begin
+        int c;
+        c = $urandom_range(0, STREAMS - 1);
+        if (desc_words[c][3][31] && placed[c] && desc_words[c][0][16 + p]) i = c;
+      end
+      if (i < 0) continue;
+      desc_words[i][1][26:16] = 11'($urandom_range(64, 1522));
+      len = (8 * (int'(desc_words[i][1][26:16]) + 20) + int'(ccfg.start_guard) + 255) / 256;
+      case ($urandom_range(0, 3))
+        0: own_rec[p][i * MAX_INST + last_instance(desc_words[i][1])] = SLOT_W'(NSLOTS - len);
+        1: own_rec[p][i * MAX_INST + last_instance(desc_words[i][1])] = 0;
+        default:
+        own_rec[p][i * MAX_INST + last_instance(desc_words[i][1])] =
+            SLOT_W'(NSLOTS - len + $urandom_range(1, len - 1));
+      endcase
+    end
+  endfunction
+
+  // Expected owners of one port from the records of the placed streams
+  function automatic void expected_owners(int p, output logic [11:0] tail,
+                                          output logic [11:0] head);
+    tail = '0;
+    head = '0;
+    for (int i = 0; i < STREAMS; i++) begin
+      bit t;
+      bit h;
+      if (!(desc_words[i][3][31] && placed[i] && desc_words[i][0][16 + p])) continue;
+      end_hits(desc_words[i][1], int'(ccfg.start_guard),
+               int'(own_rec[p][i * MAX_INST + last_instance(desc_words[i][1])]), t, h);
+      if (t) tail = {1'b1, desc_words[i][0][30:28], 8'(i)};
+      if (h) head = {1'b1, desc_words[i][0][30:28], 8'(i)};
+    end
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -303,6 +404,7 @@ module tb_gcl;
       end
     end
     for (int i = 0; i < STREAMS; i++) got_ft_n[i] = 0;
+    for (int p = 0; p < PORTS; p++) for (int i = 0; i < STREAMS; i++) own_rd_n[p][i] = 0;
   endfunction
 
   // Compare counts, overflow, every written entry and the filter table
@@ -356,6 +458,28 @@ module tb_gcl;
           end
         end else if (got_gcl_n[p][j] != 0) begin
           fail($sformatf("%s: port %0d entry %0d written past the list", name, p, j));
+        end
+      end
+    end
+
+    for (int p = 0; p < PORTS; p++) begin
+      logic [11:0] exp_tail;
+      logic [11:0] exp_head;
+      expected_owners(p, exp_tail, exp_head);
+      if (cmp_tail[p] !== exp_tail || cmp_head[p] !== exp_head) begin
+        fail($sformatf("%s: port %0d owners %03h/%03h, expected %03h/%03h", name, p, cmp_tail[p],
+                       cmp_head[p], exp_tail, exp_head));
+      end
+      if (exp_tail != 0 || exp_head != 0) begin
+        $display("compile %s: port %0d tail owner %03h, head owner %03h", name, p, exp_tail,
+                 exp_head);
+      end
+      for (int i = 0; i < STREAMS; i++) begin
+        bit needed;
+        needed = desc_words[i][3][31] && placed[i] && desc_words[i][0][16 + p];
+        if (own_rd_n[p][i] != int'(needed)) begin
+          fail($sformatf("%s: port %0d read the records of stream %0d %0d times", name, p, i,
+                         own_rd_n[p][i]));
         end
       end
     end
@@ -613,6 +737,7 @@ module tb_gcl;
         if ($urandom_range(0, 5) == 0) set_run(p, NSLOTS - 20, $urandom_range(1, 40));
       end
       random_descs(70);
+      random_owners();
       run_compile($sformatf("random %0d", r));
     end
   endtask
@@ -623,9 +748,11 @@ module tb_gcl;
     for (int p = 0; p < PORTS; p++) clear_map(p);
     for (int r = 0; r < 3; r++) begin
       random_descs(r == 0 ? 100 : 60);
+      random_owners();
       run_compile($sformatf("filter %0d", r));
     end
     for (int i = 0; i < STREAMS; i++) placed[i] = 1'b1;
+    random_owners();
     run_compile("filter all placed");
   endtask
 
@@ -641,6 +768,10 @@ module tb_gcl;
       if (n > DEPTH) continue;
       if (int'(shadow_count[p]) != n) fail($sformatf("shadow count %0d of port %0d, expected %0d",
                                                      shadow_count[p], p, n));
+      if (new_head[p] !== cmp_head[p]) begin
+        fail($sformatf("shadow head owner %03h of port %0d, expected %03h", new_head[p], p,
+                       cmp_head[p]));
+      end
       for (int k = 0; k < 6; k++) begin
         int j;
         j = (k == 0) ? 0 : (k == 1) ? n - 1 : $urandom_range(0, n - 1);
@@ -669,6 +800,8 @@ module tb_gcl;
   bit m_bank;
   int m_shadow_count [PORTS];
   int m_active_count [PORTS];
+  logic [11:0] m_tail [2][PORTS];
+  logic [11:0] m_head [2][PORTS];
 
   function automatic void idle_banks();
     tb_gcl_we = '0;
@@ -714,6 +847,10 @@ module tb_gcl;
     for (int p = 0; p < PORTS; p++) begin
       tb_count[p] = GCL_CNT_W'($urandom_range(1, 256));
       m_shadow_count[p] = tb_count[p];
+      tb_tail[p] = {$urandom_range(0, 1) == 1, 11'($urandom)};
+      tb_head[p] = {$urandom_range(0, 1) == 1, 11'($urandom)};
+      m_tail[1][p] = tb_tail[p];
+      m_head[1][p] = tb_head[p];
     end
     tb_count_valid = 1'b1;
     @(negedge i_clk);
@@ -735,6 +872,8 @@ module tb_gcl;
       t = m_shadow_count[p];
       m_shadow_count[p] = m_active_count[p];
       m_active_count[p] = t;
+      {m_tail[0][p], m_tail[1][p]} = {m_tail[1][p], m_tail[0][p]};
+      {m_head[0][p], m_head[1][p]} = {m_head[1][p], m_head[0][p]};
     end
   endtask
 
@@ -744,6 +883,9 @@ module tb_gcl;
       if (int'(shadow_count[p]) != m_shadow_count[p] || int'(active_count[p]) != m_active_count[p])
         fail($sformatf("%s: port %0d counts %0d/%0d, expected %0d/%0d", what, p, shadow_count[p],
                        active_count[p], m_shadow_count[p], m_active_count[p]));
+      if (act_tail[p] !== m_tail[0][p] || new_head[p] !== m_head[1][p])
+        fail($sformatf("%s: port %0d owners %03h/%03h, expected %03h/%03h", what, p, act_tail[p],
+                       new_head[p], m_tail[0][p], m_head[1][p]));
     end
   endfunction
 
@@ -794,6 +936,10 @@ module tb_gcl;
     for (int p = 0; p < PORTS; p++) begin
       m_shadow_count[p] = 0;
       m_active_count[p] = 0;
+      for (int b = 0; b < 2; b++) begin
+        m_tail[b][p] = '0;
+        m_head[b][p] = '0;
+      end
     end
     @(negedge i_clk);
     check_counts("after reset");
@@ -974,6 +1120,9 @@ module tb_gcl;
     tb_ft_addr = '0;
     tb_ft_wdata = '0;
     tb_count = '0;
+    tb_tail = '0;
+    tb_head = '0;
+    clear_records();
     ex_act_addr = '0;
     ex_new_addr = '0;
     rec_addr = '0;
