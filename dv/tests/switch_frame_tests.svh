@@ -16,43 +16,72 @@
 
   // Wrapping window of A given to B by the new list, and a wrapping window of C removed by it
   task automatic test_frame_across_boundary();
-    int unsigned bytes = 64;
     int unsigned blocker_bytes = 1522;
+    int unsigned bytes_a;
+    int unsigned bytes_b;
+    int unsigned bytes_c;
+    int unsigned blocker_slot;
+    int unsigned slot_a;
+    int unsigned slot_c;
+    int unsigned slot_b_new;
+    int unsigned slot_a_new;
+    int unsigned hold_advance;
+    int unsigned margin;
+    longint skew[3];
     logic [127:0] boundary;
     bench_start(300_000);
     configure_ports();
 
-    // Old list on port 2: blocker E from slot 31,219 over the boundary, A and C wrap behind it
-    load_stream(0, 16'h0B00, 8'h04, 0, 7, 8000, bytes, 1, 7_990_000, 20_000);
-    load_stream(2, 16'h0B02, 8'h04, 0, 6, 8000, bytes, 1, 7_991_000, 20_000);
+    // Draw the frames, the blocker and the registers. E must cover the earliest slots of A and
+    // C and wrap far enough that B, placed exactly at the old slot of A, releases in the new
+    // hypercycle. C is no longer than A, so its slack is no smaller and A is placed first. The
+    // margin keeps A and C in the decided stretch and after the step.
+    bytes_a = draw("A bytes", 64, 64, 96);
+    bytes_b = draw("B bytes", 64, 64, 96);
+    bytes_c = draw("C bytes", 64, 64, bytes_a);
+    blocker_slot = draw("E slot", 31_219, 31_212, 31_220);
+    skew[0] = draw_skew(" of A");
+    skew[1] = draw_skew(" of B");
+    skew[2] = draw_skew(" of C");
+    hold_advance = draw("HOLD_ADVANCE", 1024, 1280, 8192);
+    margin = draw("SWITCH_MARGIN", 65_536, 16_384, 90_000);
+    if (hold_advance != 1024) bench_write(A_HOLD_ADVANCE, hold_advance);
+    if (margin != 65_536) bench_write(A_SWITCH_MARGIN, margin);
+    slot_a = blocker_slot + window_len(blocker_bytes, 32'(model.cfg.start_guard)) - SLOTS;
+    slot_c = slot_a + window_len(bytes_a, 32'(model.cfg.start_guard));
+    slot_b_new = slot_a;
+    slot_a_new = slot_a + window_len(bytes_b, 32'(model.cfg.start_guard));
+
+    // Old list on port 2: blocker E over the boundary, A and C wrap behind it
+    load_stream(0, 16'h0B00, 8'h04, 0, 7, 8000, bytes_a, 1, 7_990_000, 20_000);
+    load_stream(2, 16'h0B02, 8'h04, 0, 6, 8000, bytes_c, 1, 7_991_000, 20_000);
     load_stream(3, 16'h0B03, 8'h04, 0, 7, 8000, blocker_bytes, 3,
-                offset_for_slot(31_219, blocker_bytes), bound_for(blocker_bytes, 0));
+                offset_for_slot(blocker_slot, blocker_bytes), bound_for(blocker_bytes, 0));
     commit_full(boundary_after(u_ptp.cycle, 250_000));
     wait_switch();
     note($sformatf("old list: E at slot %0d, A at slot %0d, C at slot %0d", model.rec_active[2][48],
                    model.rec_active[2][0], model.rec_active[2][32]));
-    check(model.rec_active[2][48] == 31_219 && model.rec_active[2][0] == 18
-          && model.rec_active[2][32] == 21, "old windows not where the test placed them");
+    check(model.rec_active[2][48] == blocker_slot && model.rec_active[2][0] == slot_a
+          && model.rec_active[2][32] == slot_c, "old windows not where the test placed them");
 
-    // New list: B of class 7 takes slot 18 ahead of A, C is removed
-    load_stream(1, 16'h0B01, 8'h04, 0, 7, 8000, bytes, 2, offset_for_slot(18, bytes),
-                bound_for(bytes, 0));
+    // New list: B of class 7 takes the old slot of A ahead of it, C is removed
+    load_stream(1, 16'h0B01, 8'h04, 0, 7, 8000, bytes_b, 2, offset_for_slot(slot_b_new, bytes_b),
+                bound_for(bytes_b, 0));
     drop_stream(2);
     boundary = switch_ns + 128'(CYCLE_NS);
     commit_full(boundary);
     check(!switch_late, "switch expected late");
     note($sformatf("new list: E at slot %0d, B at slot %0d, A at slot %0d", model.rec_shadow[2][48],
                    model.rec_shadow[2][16], model.rec_shadow[2][0]));
-    check(model.rec_shadow[2][16] == 18 && model.rec_shadow[2][0] == 21,
+    check(model.rec_shadow[2][16] == slot_b_new && model.rec_shadow[2][0] == slot_a_new,
           "new windows not where the test placed them");
 
     // Send A and C in the decided stretch under full preemptable queues, then B after the boundary
     step_to_position(7_900_000);
-    flood_best_effort(1522);
-    note("every preemptable queue kept full of 1522-byte frames");
-    send_frame(0, 0, 7, bytes, boundary - 128'd10_000, 0);
-    send_frame(0, 2, 6, bytes, boundary - 128'd9_000, 0);
-    send_frame(0, 1, 7, bytes, boundary + 128'(offset_for_slot(18, bytes)), 0);
+    note($sformatf("every preemptable queue kept full of %s frames", flood_text(flood_drawn(1522))));
+    send_frame(0, 0, 7, bytes_a, boundary - 128'd10_000, skew[0]);
+    send_frame(0, 2, 6, bytes_c, boundary - 128'd9_000, skew[2]);
+    send_frame(0, 1, 7, bytes_b, boundary + 128'(offset_for_slot(slot_b_new, bytes_b)), skew[1]);
     wait_until_ns(boundary - 128'd1_000);
     check(switch_pending, "switch taken before the boundary");
     check(responses == 2, $sformatf("%0d responses before the boundary, expected 2", responses));

@@ -105,10 +105,23 @@
     else note($sformatf("no step, position %0d", now_position));
   endtask
 
+  // Position to step to, at least 100 us ahead of the decision point
+  function automatic int unsigned approach_position(int unsigned margin);
+    int unsigned latest = 8_000_000 - margin - 100_000;
+    return latest < 7_700_000 ? latest : 7_700_000;
+  endfunction
+
+  // Write a drawn SWITCH_MARGIN, leaving the reset value unwritten
+  task automatic set_switch_margin(int unsigned margin);
+    if (margin != 65_536) bench_write(A_SWITCH_MARGIN, margin);
+  endtask
+
   // Flood across a switch to a list with a window at slot 0
   task automatic test_new_slot0_flood();
-    int unsigned bytes = 1522;
-    int unsigned frame_bytes = 200;
+    int unsigned frame_bytes;
+    int unsigned flooded;
+    int unsigned hold_advance;
+    int unsigned margin;
     int unsigned offset;
     int unsigned frame_ns;
     logic [127:0] boundary;
@@ -118,6 +131,13 @@
     longint last_offset;
     bench_start();
     configure_ports();
+
+    // Draw the scheduled frame, the new hold lead and the margin. The frame is accepted about
+    // 1.5 us before the boundary, inside the decided stretch for every legal margin.
+    frame_bytes = draw("scheduled frame bytes", 200, 64, 1522);
+    hold_advance = draw("new HOLD_ADVANCE", 1280, 1280, 8192);
+    margin = draw("SWITCH_MARGIN", 65_536, 16_384, 262_144);
+    set_switch_margin(margin);
 
     // Load the old list, slot 0 on port 1 only and the shortest hold lead
     bench_write(A_HOLD_ADVANCE, 64);
@@ -130,24 +150,24 @@
     // Move the window to ports 1 to 7, whose old lists hold nothing at the boundary.
     // Keep it on port 1 so that the old filter entry passes the frame sent before the switch.
     // Its old window lies after the boundary, so the new schedule answers it on every port.
-    bench_write(A_HOLD_ADVANCE, 1280);
+    bench_write(A_HOLD_ADVANCE, hold_advance);
     load_stream(0, 'h0E00, 'hFE, 0, 7, 8000, frame_bytes, 1, offset, bound_for(frame_bytes, 3000));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     boundary = switch_ns;
     for (int p = 1; p < PORTS; p++)
       check(model.rec_shadow[p][0] == 0, $sformatf("new window of port %0d not at slot 0", p));
-    note($sformatf("old hold lead 64 ns, new hold lead 1280 ns, window of %0d slots at slot 0",
-                   window_len(frame_bytes, 32'(model.lcfg.start_guard))));
+    note($sformatf("old hold lead 64 ns, new hold lead %0d ns, window of %0d slots at slot 0",
+                   hold_advance, window_len(frame_bytes, 32'(model.lcfg.start_guard))));
 
     // Flood and send the frame of the first new window
-    approach_switch(7_700_000);
-    flood_best_effort(bytes);
+    approach_switch(approach_position(margin));
+    flooded = flood_drawn(1522);
     release_ns = hypercycle_start(ns_at(u_ptp.cycle)) + 128'(offset);
     frame_ns = 8 * (frame_bytes + 8);
     check(release_ns + 128'(frame_ns) < boundary, "release not in the old cycle");
     send_frame(0, 0, 7, frame_bytes, release_ns, 0);
-    note($sformatf("flooding %0d-byte preemptable frames, scheduled frame released %0d ns before the boundary",
-                   bytes, longint'(boundary - release_ns)));
+    note($sformatf("flooding %s preemptable frames, scheduled frame released %0d ns before the boundary",
+                   flood_text(flooded), longint'(boundary - release_ns)));
     watch_boundary(boundary, PORTS - 1, "new slot 0");
     check(switch_cycle > 0 && !switch_pending, "switch not seen");
     wait_until_ns(boundary + 128'd20_000);
@@ -185,15 +205,31 @@
 
   // Drop an old run that wraps the boundary, after a first switch under flood
   task automatic test_old_wrap_flood();
-    int unsigned wrap_bytes = 164;
-    int unsigned express_bytes = 64;
-    int unsigned wrap_slot = SLOTS - 4;
+    int unsigned wrap_bytes;
+    int unsigned wrap_len;
+    int unsigned express_bytes;
+    int unsigned head_slots;
+    int unsigned wrap_slot;
+    int unsigned hold_advance;
+    int unsigned margin;
     logic [127:0] boundary;
     logic [31:0] value;
     int unsigned express_before;
     int unsigned old_starts;
     longint last_end;
     bench_start();
+
+    // Draw the wrapping run and the express frames of its head. The head before the boundary
+    // must hold one express frame with 256 ns to spare, and the run must reach past slot 0.
+    wrap_bytes = draw("wrapping stream bytes", 164, 108, 1522);
+    wrap_len = window_len(wrap_bytes, 32'(model.cfg.start_guard));
+    express_bytes = draw("express frame bytes", 64, 64, 32 * (wrap_len - 2) - 20);
+    head_slots = draw("wrapping run slots before the boundary", 4,
+                      (8 * (express_bytes + 20) + 256 + SLOT_NS - 1) / SLOT_NS, wrap_len - 1);
+    wrap_slot = SLOTS - head_slots;
+    hold_advance = draw("HOLD_ADVANCE", 1280, 1280, 8192);
+    margin = draw("SWITCH_MARGIN", 65_536, 16_384, 262_144);
+    set_switch_margin(margin);
 
     // Close the scheduled classes in the default gates. Pause the monitor meanwhile,
     // because the model takes each write only after it completes.
@@ -202,8 +238,8 @@
     for (int p = 0; p < PORTS; p++) bench_write(A_PORT_CFG + 16'(4 * p), 32'hC0C0_003F);
     wait_cycles(4);
     monitor_on = 1;
-    bench_write(A_HOLD_ADVANCE, 1280);
-    flood_best_effort(1522);
+    bench_write(A_HOLD_ADVANCE, hold_advance);
+    void'(flood_drawn(1522));
 
     // Switch from the default gates to windows at slot 0 on ports 1 to 7
     load_stream(0, 'h0F00, 'hFE, 0, 7, 8000, 200, 1, offset_for_slot(SLOTS, 200),
@@ -216,7 +252,7 @@
       check(model.rec_active[p][0] == 0, $sformatf("window of port %0d not at slot 0", p));
     expect_no_overrun("first switch");
 
-    // Add a run on port 1 that wraps from slot 31,246 to slot 1
+    // Add a run on port 1 that wraps from the last slots to the first
     load_stream(0, 'h0F00, 'hFC, 0, 7, 8000, 200, 1, offset_for_slot(SLOTS, 200),
                 bound_for(200, 3000));
     load_stream(1, 'h0F01, 'h02, 0, 7, 8000, wrap_bytes, 1, offset_for_slot(wrap_slot, wrap_bytes),
@@ -225,8 +261,9 @@
     boundary = switch_ns;
     check(model.rec_shadow[1][16] == wrap_slot,
           $sformatf("wrapping window at slot %0d, expected %0d", model.rec_shadow[1][16], wrap_slot));
-    check(window_len(wrap_bytes, 32'(model.lcfg.start_guard)) == 6, "wrapping window not 6 slots");
-    approach_switch(7_700_000);
+    check(wrap_slot + window_len(wrap_bytes, 32'(model.lcfg.start_guard)) > SLOTS,
+          "wrapping window does not reach past the boundary");
+    approach_switch(approach_position(margin));
     watch_boundary(boundary, PORTS - 1, "switch to the wrapping run");
     wait_switch();
 
@@ -235,7 +272,7 @@
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     boundary = switch_ns;
     check(model.shadow_count(1) == 1, "port 1 of the new list is not one free entry");
-    approach_switch(7_700_000);
+    approach_switch(approach_position(margin));
 
     // Queue express frames of the scheduled class for the old run
     express_before = wire_start_count(1);

@@ -67,6 +67,68 @@
     end
   endfunction
 
+  // Keep every best-effort class of one port full
+  function automatic void flood_port(int unsigned port, int unsigned bytes);
+    for (int c = 0; c < 6; c++) begin
+      case (port)
+        0: g_port[0].u_qm.keep_class_full(c, bytes);
+        1: g_port[1].u_qm.keep_class_full(c, bytes);
+        2: g_port[PORT_ARM[2]].u_qm.keep_class_full(c, bytes);
+        3: g_port[PORT_ARM[3]].u_qm.keep_class_full(c, bytes);
+        4: g_port[PORT_ARM[4]].u_qm.keep_class_full(c, bytes);
+        5: g_port[PORT_ARM[5]].u_qm.keep_class_full(c, bytes);
+        6: g_port[PORT_ARM[6]].u_qm.keep_class_full(c, bytes);
+        default: g_port[PORT_ARM[7]].u_qm.keep_class_full(c, bytes);
+      endcase
+    end
+  endfunction
+
+  // Fill every best-effort class of every port, with a drawn frame size per port. Selection
+  // takes the highest full class, so a size per class would vary nothing. Return the size when
+  // every port has the same one, else 0.
+  function automatic int unsigned flood_drawn(int unsigned directed_bytes);
+    int unsigned common = 0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      int unsigned bytes = draw($sformatf("flood port %0d bytes", p), directed_bytes, 64, 1522);
+      flood_port(p, bytes);
+      if (p == 0) common = bytes;
+      else if (bytes != common) common = 0;
+    end
+    return common;
+  endfunction
+
+  function automatic string flood_text(int unsigned common);
+    return common != 0 ? $sformatf("%0d-byte", common) : "mixed-size";
+  endfunction
+
+  // Start or stop line-rate babbling on one ingress port
+  function automatic void babble_port(int unsigned port, bit on, logic match, int handle, int cls,
+                                      int bytes);
+    case (port)
+      0: g_port[0].u_parser.babble(on, match, handle, cls, bytes);
+      1: g_port[1].u_parser.babble(on, match, handle, cls, bytes);
+      2: g_port[PORT_ARM[2]].u_parser.babble(on, match, handle, cls, bytes);
+      3: g_port[PORT_ARM[3]].u_parser.babble(on, match, handle, cls, bytes);
+      4: g_port[PORT_ARM[4]].u_parser.babble(on, match, handle, cls, bytes);
+      5: g_port[PORT_ARM[5]].u_parser.babble(on, match, handle, cls, bytes);
+      6: g_port[PORT_ARM[6]].u_parser.babble(on, match, handle, cls, bytes);
+      default: g_port[PORT_ARM[7]].u_parser.babble(on, match, handle, cls, bytes);
+    endcase
+  endfunction
+
+  function automatic int unsigned babble_sent_of(int unsigned port);
+    case (port)
+      0: return g_port[0].u_parser.babble_sent;
+      1: return g_port[1].u_parser.babble_sent;
+      2: return g_port[PORT_ARM[2]].u_parser.babble_sent;
+      3: return g_port[PORT_ARM[3]].u_parser.babble_sent;
+      4: return g_port[PORT_ARM[4]].u_parser.babble_sent;
+      5: return g_port[PORT_ARM[5]].u_parser.babble_sent;
+      6: return g_port[PORT_ARM[6]].u_parser.babble_sent;
+      default: return g_port[PORT_ARM[7]].u_parser.babble_sent;
+    endcase
+  endfunction
+
   // Scheduled starts seen on the wire
   task automatic expect_starts(int unsigned expected, string what);
     note($sformatf("%s: %0d frames sent, %0d scheduled starts, worst start %0d ns after window start",
@@ -77,16 +139,34 @@
           $sformatf("%s: a frame started %0d ns after its window start", what, worst_start_delay));
   endtask
 
-  // Streams of one size end to end
+  // Draw the phase of the SFD in the acceptance window, as a skew from the release
+  function automatic longint draw_skew(string what);
+    return longint'(draw({"SFD skew ns plus ARRIVAL_EARLY", what}, model.cfg.arrival_early, 0,
+                         model.cfg.arrival_early + model.cfg.arrival_late))
+        - longint'(model.cfg.arrival_early);
+  endfunction
+
+  // Streams of one size end to end. The egress port is drawn as a rotation from the ingress
+  // port, so that it never is the ingress port.
   task automatic test_stream_size(int unsigned bytes);
+    int unsigned first;
+    int unsigned step;
+    int unsigned rotation;
+    int unsigned slack;
+    longint skew;
     bench_start();
     configure_ports();
+    first = draw("first stream offset", 30_000, 10_000, 50_000);
+    step = draw("stream offset step", 61_000, 40_000, 100_000);
+    rotation = draw("egress port rotation", 1, 1, PORTS - 1);
+    slack = draw("bound slack ns", 3000, 256, 20_000);
+    skew = draw_skew("");
     for (int unsigned i = 0; i < 4; i++)
-      load_stream(i, 300 + i, 8'h1 << ((i + 1) % PORTS), i % PORTS, 7 - (i % 2), 500, bytes, 1,
-                  30_000 + 61_000 * i, bound_for(bytes, 3000));
+      load_stream(i, 300 + i, 8'h1 << ((i + rotation) % PORTS), i % PORTS, 7 - (i % 2), 500,
+                  bytes, 1, first + step * i, bound_for(bytes, slack));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
-    start_frames(0, 4, 2);
+    start_frames(0, 4, 2, skew);
     wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
     expect_starts(frames_sent, $sformatf("%0d-byte streams", bytes));
   endtask
@@ -135,63 +215,120 @@
     expect_starts(frames_sent, cross_class ? "abutting windows across classes" : "abutting class-6 windows");
   endtask
 
-  // Streams on several ports for the loaded cases
-  task automatic load_target_list();
+  // Streams on several ports for the loaded cases. Every port carries streams i, i + 7 and
+  // i + 14, so the default step of 29 us keeps their windows far apart.
+  task automatic load_target_list(int unsigned large_bytes = 1522, int unsigned small_bytes = 64,
+                                  int unsigned middle_bytes = 700, int unsigned first = 7_000,
+                                  int unsigned step = 29_000);
     for (int p = 0; p < PORTS; p++) bench_write(A_PORT_CFG + 16'(4 * p), 32'hC0C0_00FF);
     for (int unsigned i = 0; i < 16; i++) begin
-      int unsigned bytes = (i % 3 == 0) ? 1522 : (i % 3 == 1) ? 64 : 700;
+      int unsigned bytes = (i % 3 == 0) ? large_bytes : (i % 3 == 1) ? small_bytes : middle_bytes;
       load_stream(i, 600 + i, 8'h1 << ((i % 7) + 1), 0, 6 + (i % 2), 500, bytes, 1,
-                  7_000 + 29_000 * i, bound_for(bytes, 6000));
+                  first + step * i, bound_for(bytes, 6000));
     end
   endtask
 
-  // One port babbling, every best-effort queue full
+  // Draw the sizes and offsets of the target list and load it
+  task automatic load_target_list_drawn();
+    int unsigned large_bytes = draw("large stream bytes", 1522, 1024, 1522);
+    int unsigned small_bytes = draw("small stream bytes", 64, 64, 128);
+    int unsigned middle_bytes = draw("middle stream bytes", 700, 129, 1023);
+    int unsigned first = draw("first stream offset", 7_000, 2_000, 12_000);
+    int unsigned step = draw("stream offset step", 29_000, 24_000, 30_000);
+    load_target_list(large_bytes, small_bytes, middle_bytes, first, step);
+  endtask
+
+  // One port babbling, every best-effort queue full. Port 0 carries every stream, so the
+  // babbler is drawn from the other ports. Unmatched frames of every class are legal babble,
+  // and the filter monitor checks each answer, UNMATCHED of classes 6 and 7 included.
   task automatic test_target();
     int unsigned cut;
+    int unsigned hold_advance;
+    int unsigned babbler;
+    int unsigned babble_cls;
+    int unsigned babble_bytes;
+    int unsigned babble_delay_us;
+    longint run_cycles = 2 * 500_000 * 1000 / 1876 + 40_000;
+    longint delay_cycles;
+    longint skew;
     bench_start();
-    bench_write(A_HOLD_ADVANCE, 1280);
-    load_target_list();
+
+    // Draw the registers, the list and the babble
+    hold_advance = draw("HOLD_ADVANCE", 1280, 1280, 8192);
+    babbler = draw("babbling port", 3 % PORTS, 1, PORTS - 1);
+    babble_cls = draw("babble class", 0, 0, 7);
+    babble_bytes = draw("babble bytes", 64, 64, 1522);
+    babble_delay_us = draw("babble start us after the switch", 0, 0, 500);
+    skew = draw_skew("");
+    delay_cycles = longint'(babble_delay_us) * 1_000_000 / 1876;
+    bench_write(A_HOLD_ADVANCE, hold_advance);
+    load_target_list_drawn();
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
-    flood_best_effort(1522);
-    g_port[PORT_ARM[3]].u_parser.babble(1, 0, 0, 0, 64);
-    start_frames(0, 16, 2);
-    wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
-    g_port[PORT_ARM[3]].u_parser.babble(0, 0, 0, 0, 64);
+
+    // Flood, babble and send two instances of every stream
+    void'(flood_drawn(1522));
+    if (delay_cycles == 0) babble_port(babbler, 1, 0, 0, babble_cls, babble_bytes);
+    start_frames(0, 16, 2, skew);
+    if (delay_cycles > 0) begin
+      wait_cycles(delay_cycles);
+      note($sformatf("port %0d starts babbling %0d-byte unmatched frames of class %0d", babbler,
+                     babble_bytes, babble_cls));
+      babble_port(babbler, 1, 0, 0, babble_cls, babble_bytes);
+    end
+    wait_cycles(run_cycles - delay_cycles);
+    babble_port(babbler, 0, 0, 0, babble_cls, babble_bytes);
     cut = 0;
     for (int p = 1; p < PORTS; p++) cut += model_preemptions[p];
     note($sformatf("babbler sent %0d frames, %0d fragments cut by hold or express",
-                   g_port[PORT_ARM[3]].u_parser.babble_sent, cut));
+                   babble_sent_of(babbler), cut));
     note($sformatf("target: %0d windows opened, %0d with a preemptable fragment on the wire",
                    window_opens, fragments_at_open));
     expect_starts(frames_sent, "target case");
     check(window_opens > 0, "no window opened");
   endtask
 
-  // A stream babbling inside its own gate
+  // A stream babbling inside its own gate. Each copy beyond the first of one instance is a
+  // duplicate, so copies of one more than BLOCK_THRESHOLD block the stream.
   task automatic test_babbler_own_gate();
     logic [127:0] start;
+    int unsigned threshold;
+    int unsigned copies;
+    int unsigned bytes;
+    int unsigned first;
+    int unsigned step;
+    longint copy_skew[$];
     bench_start();
     configure_ports();
-    bench_write(A_BLOCK_THRESHOLD, 4);
+    threshold = draw("BLOCK_THRESHOLD", 4, 1, 7);
+    copies = draw("copies of stream 0", 6, threshold + 1, 8);
+    bytes = draw("stream bytes", 200, 64, 1522);
+    first = draw("first stream offset", 40_000, 20_000, 60_000);
+    step = draw("stream offset step", 53_000, 40_000, 100_000);
+    for (int k = 0; k < copies; k++)
+      copy_skew.push_back(longint'(draw($sformatf("copy %0d SFD skew ns plus ARRIVAL_EARLY", k),
+                                        model.cfg.arrival_early + 100 + 50 * k, 0,
+                                        model.cfg.arrival_early + model.cfg.arrival_late))
+                          - longint'(model.cfg.arrival_early));
+    bench_write(A_BLOCK_THRESHOLD, threshold);
     for (int unsigned i = 0; i < 4; i++)
-      load_stream(i, 700 + i, 8'h1 << (i + 2), i, 7, 500, 200, 1, 40_000 + 53_000 * i,
-                  bound_for(200, 3000));
+      load_stream(i, 700 + i, 8'h1 << (i + 2), i, 7, 500, bytes, 1, first + step * i,
+                  bound_for(bytes, 3000));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
     start_frames(0, 4, 2);
     start = hypercycle_start(ns_at(u_ptp.cycle));
 
     // Copies of stream 0 inside its own arrival window
-    for (int k = 0; k < 6; k++) begin
-      logic [127:0] r = start + 128'(40_000 + 500_000);
+    for (int k = 0; k < copies; k++) begin
+      logic [127:0] r = start + 128'(first + 500_000);
       if (r < ns_at(u_ptp.cycle) + 20_000) r += 128'(CYCLE_NS);
-      send_frame(0, 0, 7, 200, r, 100 + 50 * k);
+      send_frame(0, 0, 7, bytes, r, copy_skew[k]);
     end
-    frames_sent -= 6;
+    frames_sent -= copies;
     wait_cycles(2 * 500_000 * 1000 / 1876 + 40_000);
     note($sformatf("stream 0 violations %0d blocked %0d", violations[0], blocked[0]));
-    check(blocked[0] || violations[0] >= 4, "babbler not blocked");
+    check(blocked[0] || violations[0] >= threshold, "babbler not blocked");
     expect_starts(wire_checked, "healthy streams");
     check(wire_checked >= frames_sent - 2, $sformatf("%0d of %0d frames started", wire_checked, frames_sent));
   endtask
