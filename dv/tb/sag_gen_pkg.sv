@@ -357,6 +357,93 @@ package sag_gen_pkg;
       return i;
     endfunction
 
+    // Whether a full commit of the list alone is accepted
+    static function bit full_accepts(sag_list l, cfg_t c);
+      sag_ref_model   scratch;
+      commit_result_t r;
+      scratch = new();
+      scratch.set_cfg(c);
+      for (int i = 0; i < STREAMS_MAX; i++)
+      for (int w = 0; w < 4; w++) scratch.write_desc_word(i, w, l.words[i][w]);
+      r = scratch.commit(MODE_FULL, 0, 16'd1, scratch.crc32_list());
+      return r.accept;
+    endfunction
+
+    // Move every valid entry onto the enabled ports. Each port maps to an enabled one, the
+    // ingress port leaves the egress mask, and an empty mask takes the next enabled port.
+    static function void fold_ports(sag_list l, logic [7:0] enabled);
+      int unsigned ports_on[$];
+      for (int p = 0; p < 8; p++) if (enabled[p]) ports_on.push_back(p);
+      if (ports_on.size() < 2) return;
+      for (int i = 0; i < STREAMS_MAX; i++) begin
+        int unsigned ingress;
+        int unsigned rank;
+        logic [7:0] egress;
+        if (!l.valid(i)) continue;
+        ingress = ports_on[l.words[i][0][26:24] % ports_on.size()];
+        egress  = '0;
+        for (int p = 0; p < 8; p++)
+        if (l.words[i][0][16+p]) egress[ports_on[p%ports_on.size()]] = 1'b1;
+        egress[ingress] = 1'b0;
+        if (egress == 0) begin
+          rank = 0;
+          while (ports_on[rank] != ingress) rank++;
+          egress[ports_on[(rank+1)%ports_on.size()]] = 1'b1;
+        end
+        l.words[i][0][26:24] = 3'(ingress);
+        l.words[i][0][23:16] = egress;
+      end
+    endfunction
+
+    // Random list on the enabled ports of the configuration that a full commit accepts
+    function sag_list placeable_list_on(int unsigned count, cfg_t c, int unsigned last_index = 255);
+      sag_list l;
+      for (int tries = 0; tries < 100; tries++) begin
+        l = random_list(count, c, last_index);
+        fold_ports(l, c.port_enable);
+        if (full_accepts(l, c)) break;
+      end
+      return l;
+    endfunction
+
+    // Changed copy of a list that a full commit accepts: some entries dropped, some offsets
+    // moved and new streams with fresh IDs in free entries. The copy is the list itself when
+    // no change is accepted.
+    function sag_list changed_list(sag_list l, cfg_t c, int unsigned last_index = 255);
+      for (int tries = 0; tries < 50; tries++) begin
+        sag_list changed;
+        sag_list extra;
+        int unsigned fresh;
+        changed = l.copy();
+        for (int i = 0; i <= last_index; i++) begin
+          if (!changed.valid(i)) continue;
+          case (pick(0, 7))
+            0: changed.zero(i);
+            1: changed.words[i][2][22:0] = 23'(pick(0, 1000 * changed.words[i][1][13:0] - 1));
+            default: ;
+          endcase
+        end
+        extra = random_list(pick(1, 4), c, last_index);
+        fold_ports(extra, c.port_enable);
+        for (int i = 0; i <= last_index; i++) begin
+          bit used;
+          if (!extra.valid(i) || changed.valid(i)) continue;
+          for (int w = 0; w < 4; w++) changed.words[i][w] = extra.words[i][w];
+
+          // Take an ID that no valid entry carries
+          do begin
+            fresh = 16'hA000 + pick(0, 16'h0FFF);
+            used  = 0;
+            for (int k = 0; k < STREAMS_MAX; k++)
+            if (k != i && changed.valid(k) && changed.words[k][0][15:0] == 16'(fresh)) used = 1;
+          end while (used);
+          changed.words[i][0][15:0] = 16'(fresh);
+        end
+        if (full_accepts(changed, c)) return changed;
+      end
+      return l.copy();
+    endfunction
+
     static function int unsigned first_egress(logic [7:0] egress);
       for (int p = 0; p < 8; p++) if (egress[p]) return p;
       return 0;

@@ -209,6 +209,7 @@ module tb_top #(
   `include "load_tests.svh"
   `include "gate_tests.svh"
   `include "switch_fault_tests.svh"
+  `include "random_tests.svh"
   `include "boundary_tests.svh"
 
   // Cycle watchdog
@@ -245,6 +246,7 @@ module tb_top #(
     if (!found) load_dispatch(test_name, found);
     if (!found) gate_dispatch(test_name, found);
     if (!found) switch_fault_dispatch(test_name, found);
+    if (!found) random_dispatch(test_name, found);
     if (!found) boundary_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 

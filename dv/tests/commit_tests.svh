@@ -614,39 +614,83 @@ class commit_suite extends sw_layer;
   task ct_sprayer();
     sag_list l;
     commit_result_t r;
+    int unsigned modules;
+    int unsigned per_section;
+    int unsigned sections;
+    int unsigned off_section;
+    int unsigned first_on;
+    int unsigned last_on;
+    int unsigned entries[$];
+    int unsigned left[$];
     ct_begin("commit_sprayer");
-    l = ct_gen.sprayer(24, 6'h3F, sw_cfg);
+
+    // Draw the boom, the section to switch and the masks. Four modules per section at most
+    // keep every section inside the bounds of the sprayer list.
+    modules = draw("modules", 24, 6, 24);
+    per_section = (modules + 5) / 6;
+    sections = (modules + per_section - 1) / per_section;
+    off_section = draw("section_off", 2, 0, sections - 1);
+    first_on = draw("sections_on_first", 6'h3F, 0, 6'h3F) | (1 << off_section);
+    last_on = draw("sections_on_last", 6'h1E, 0, 6'h3F);
+    for (int m = off_section * per_section; m < (off_section + 1) * per_section && m < modules; m++)
+      for (int k = 0; k < 3; k++) entries.push_back(3 * m + k);
+
+    l = ct_gen.sprayer(modules, 6'(first_on), sw_cfg);
     sw_load_list(l);
     sw_commit_switch(MODE_FULL, 0);
 
-    // Section 2 off, one remove at a time
-    for (int m = 8; m < 12; m++)
-      for (int k = 0; k < 3; k++) begin
-        l.invalidate(3 * m + k);
-        sw_load_list(l);
-        sw_commit_next(MODE_REMOVE, 3 * m + k, r);
-        ct_intended(r, 1, 0, -1, "section off");
-        if (m == 11 && k == 2) sw_compare_shadow();
-        sw_wait_switch();
-      end
+    // Section off, one remove at a time
+    left = entries;
+    while (left.size() > 0) begin
+      int unsigned pick;
+      int unsigned index;
+      pick  = draw("remove_pick", 0, 0, left.size() - 1);
+      index = left[pick];
+      left.delete(pick);
+      l.invalidate(index);
+      sw_load_list(l);
+      sw_commit_next(MODE_REMOVE, index, r);
+      ct_intended(r, 1, 0, -1, "section off");
+      if (left.size() == 0) sw_compare_shadow();
+      sw_wait_switch();
+    end
 
-    // Section 2 back one add at a time, then sections 0 and 5 off in one full commit
-    l = ct_gen.sprayer(24, 6'h3F, sw_cfg);
-    for (int m = 8; m < 12; m++)
-      for (int k = 0; k < 3; k++) begin
-        sw_write_entry(
-            3 * m + k,
-            '{l.words[3*m+k][0], l.words[3*m+k][1], l.words[3*m+k][2], l.words[3*m+k][3]});
-        sw_commit_next(MODE_ADD, 3 * m + k, r);
-        if (m == 8 && k == 0) sw_compare_shadow();
-        if (r.accept) sw_wait_switch();
-      end
-    l = ct_gen.sprayer(24, 6'h1E, sw_cfg);
+    // Section back one add at a time, then a full commit of other sections
+    l = ct_gen.sprayer(modules, 6'(first_on), sw_cfg);
+    left = entries;
+    while (left.size() > 0) begin
+      int unsigned pick;
+      int unsigned index;
+      pick  = draw("add_pick", 0, 0, left.size() - 1);
+      index = left[pick];
+      left.delete(pick);
+      sw_write_entry(index, '{l.words[index][0], l.words[index][1], l.words[index][2],
+                              l.words[index][3]});
+      sw_commit_next(MODE_ADD, index, r);
+      if (left.size() == entries.size() - 1) sw_compare_shadow();
+      if (r.accept) sw_wait_switch();
+    end
+    l = ct_gen.sprayer(modules, 6'(last_on), sw_cfg);
     sw_load_list(l);
     sw_commit_switch(MODE_FULL, 0);
   endtask
 
   // Random lists on the run's seed
+  function int unsigned ct_pick(string what, int unsigned lo, int unsigned hi);
+    int unsigned value;
+    value = ct_gen.pick(lo, hi);
+    note($sformatf("draw %s %0d", what, value));
+    return value;
+  endfunction
+
+  // Print the valid entries of a list as drawn
+  function void ct_print_list(sag_list l);
+    for (int i = 0; i < STREAMS; i++)
+      if (l.valid(i))
+        note($sformatf("draw entry %0d words 0x%08h 0x%08h 0x%08h 0x%08h", i, l.words[i][0],
+                       l.words[i][1], l.words[i][2], l.words[i][3]));
+  endfunction
+
   task ct_random();
     sag_list l;
     commit_result_t r;
@@ -654,13 +698,18 @@ class commit_suite extends sw_layer;
     ct_begin("commit_random");
     for (int round = 0; round < 4; round++) begin
       c = ct_cfg();
-      c.start_guard = 11'(ct_gen.pick(64, 2047));
-      c.hold_advance = 16'(ct_gen.pick(64, 6000));
-      c.arrival_late = 16'(ct_gen.pick(0, 3000));
-      c.partial = 1'(ct_gen.pick(0, 1));
+      c.start_guard = 11'(ct_pick("start_guard", 64, 2047));
+      c.hold_advance = 16'(ct_pick("hold_advance", 64, 6000));
+      c.arrival_late = 16'(ct_pick("arrival_late", 0, 3000));
+      c.partial = 1'(ct_pick("partial", 0, 1));
       sw_apply_cfg(c);
-      l = ct_gen.random_list(ct_gen.pick(4, 40), sw_cfg, 255);
-      if (ct_gen.pick(0, 3) == 0) void'(ct_gen.malformed(ct_gen.pick(F_MASK, F_OVERFLOW), l, c));
+      l = ct_gen.random_list(ct_pick("streams", 4, 40), sw_cfg, 255);
+      if (ct_pick("malformed", 0, 3) == 0) begin
+        int unsigned bad;
+        bad = ct_gen.malformed(ct_pick("fault", F_MASK, F_OVERFLOW), l, c);
+        note($sformatf("draw malformed entry %0d", bad));
+      end
+      ct_print_list(l);
       sw_apply_cfg(c);
       sw_load_list(l);
       sw_commit_next(MODE_FULL, 0, r);
