@@ -49,9 +49,9 @@ lint:
 test:
 	BUILD=$(BUILD)/test JOBS=$(JOBS) SIM_RUN=$(SIM_RUN) bash dv/run_tests.sh
 
-# Run the random and traffic tests of dv/tests/regress.txt on seeds 1 to SEEDS
+# Run the seeded tests of dv/tests/regress.txt on seeds 1 to SEEDS
 regress:
-	BUILD=$(BUILD)/regress JOBS=$(JOBS) SEEDS=$(SEEDS) SIM_RUN=$(SIM_RUN) bash dv/regress.sh
+	BUILD=$(BUILD)/regress JOBS=$(JOBS) SEEDS=$(SEEDS) ONLY=$(ONLY) SIM_RUN=$(SIM_RUN) bash dv/regress.sh
 
 # Elaborate for synthesis and refuse latches, loops and bad nets
 elab:

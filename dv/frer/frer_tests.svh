@@ -137,6 +137,7 @@
       end
       expect_count(next_seq, 3, "stream 3 frames after reset generation");
       log_answers = 0;
+      report_stimulus();
     endtask
 
     // Vector recovery
@@ -254,6 +255,7 @@
       check(m_cnt[23][CNT_OUT_OF_ORDER] > 0, "stream 23 counts no out-of-order number");
       expect_count(m_cnt[22][CNT_LOST], 0, "stream 22 lost");
       for (int s = 20; s <= 23; s++) read_stream(s, "loss and reordering");
+      report_stimulus();
     endtask
 
     // Match recovery
@@ -433,6 +435,7 @@
       wait_drain();
       expect_once(50, 16'd205, 5, 0, "after tagless frames");
       expect_count(m_cnt[50][CNT_OUT_OF_ORDER], 0, "stream 50 out of order");
+      report_stimulus();
     endtask
 
     // Copies in one cycle
@@ -529,6 +532,7 @@
       for (int s = 90; s <= 92; s++) expect_count(m_cnt[s][CNT_LOST], 0,
                                                   $sformatf("stream %0d lost", s));
       for (int s = 90; s <= 93; s++) read_stream(s, "babble");
+      report_stimulus();
     endtask
 
     // Latent error
@@ -664,6 +668,7 @@
       read_stream(110, "after a refused write");
       wait_drain();
       for (int s = 110; s <= 112; s++) read_stream(s, "after traffic");
+      report_stimulus();
     endtask
 
     // Reset in traffic
@@ -687,7 +692,7 @@
         set_cfg(122, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 4));
         for (int p = 0; p < PORTS; p++)
           plan_path(p, 120 + p % 3, 16'(round * 1000), 400, cycle + 5 + p, 9.0, 0);
-        wait_cycles($urandom_range(300, 2500));
+        wait_cycles(drawn($sformatf("reset%0d_delay", round), $urandom_range(300, 2500)));
         waited = 0;
         while (!every_channel_busy() && waited < 2000) begin
           wait_cycles(1);
@@ -699,7 +704,7 @@
         unanswered = 0;
         for (int p = 0; p < PORTS; p++) unanswered += outstanding[p].size();
         note($sformatf("reset %0d in traffic, %0d requests unanswered", round, unanswered));
-        apply_reset($urandom_range(1, 6), 0);
+        apply_reset(drawn($sformatf("reset%0d_cycles", round), $urandom_range(1, 6)), 0);
 
         // Access in the first cycle after reset
         apb_access(0, FA_ID, 0, data, err, waits);
@@ -855,6 +860,7 @@
       ready_low_budget = 0;
       set_ticks(TICK_CYCLES_RESET, 0);
       wait_cycles(SWEEP_MAX + quiet_lead);
+      report_stimulus();
     endtask
 
     // First frame
@@ -1321,6 +1327,7 @@
                        reasons[RSN_TAGLESS_PASS], reasons[RSN_TAGLESS_DROP], reasons[RSN_DUPLICATE],
                        reasons[RSN_ROGUE]));
       end
+      report_stimulus();
     endtask
 
     // Arbiter turn
@@ -1525,6 +1532,7 @@
         apb_expect(FA_IRQ_STATUS, 0, 32'h4, "IRQ_STATUS.OVERRUN");
         read_stream(0, "after the turn test");
       end
+      report_stimulus();
     endtask
 
     // Latent error interrupt

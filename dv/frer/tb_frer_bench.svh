@@ -145,6 +145,21 @@
     endcase
   endfunction
 
+  // Frames queued on one port and their digest
+  function automatic void port_tally(int unsigned p, output int unsigned frames,
+                                     output logic [31:0] digest);
+    case (p)
+      0: {frames, digest} = {g_port[0].u_parser.sent, g_port[0].u_parser.digest};
+      1: {frames, digest} = {g_port[1].u_parser.sent, g_port[1].u_parser.digest};
+      2: {frames, digest} = {g_port[2].u_parser.sent, g_port[2].u_parser.digest};
+      3: {frames, digest} = {g_port[3].u_parser.sent, g_port[3].u_parser.digest};
+      4: {frames, digest} = {g_port[4].u_parser.sent, g_port[4].u_parser.digest};
+      5: {frames, digest} = {g_port[5].u_parser.sent, g_port[5].u_parser.digest};
+      6: {frames, digest} = {g_port[6].u_parser.sent, g_port[6].u_parser.digest};
+      default: {frames, digest} = {g_port[7].u_parser.sent, g_port[7].u_parser.digest};
+    endcase
+  endfunction
+
   // Start or stop babbling on one port, kind 0 repeated, 1 future, 2 random numbers
   function automatic void port_babble(int unsigned p, bit on, int kind, int unsigned stream,
                                       logic [15:0] seq, int unsigned step, real gap);
@@ -542,6 +557,23 @@
       if (m_latent_fails != 0) apb_expect(FA_LATENT_STREAM, {24'd0, m_latent_stream}, 32'hff,
                                           {what, " LATENT_STREAM"});
     endtask
+
+    // Print one of the test's own random choices and return it
+    function int unsigned drawn(string what, int unsigned value);
+      note($sformatf("draw %s %0d", what, value));
+      return value;
+    endfunction
+
+    // Print the frames queued on every port and their digest, which the seed chose
+    function void report_stimulus();
+      int unsigned frames;
+      logic [31:0] digest;
+      for (int p = 0; p < PORTS; p++) begin
+        port_tally(p, frames, digest);
+        note($sformatf("draw port%0d_frames %0d", p, frames));
+        note($sformatf("draw port%0d_digest %0d", p, digest));
+      end
+    endfunction
 
     // End of every test
     task final_checks();

@@ -40,6 +40,7 @@ module tb_frer_parser #(
   logic        [ 7:0] next_tag;
   int unsigned        sent;
   int unsigned        accepted;
+  logic        [31:0] digest;
 
   // Line-rate babbling
   bit                 babbling;
@@ -60,7 +61,21 @@ module tb_frer_parser #(
     next_tag = 8'(PORT * 32);
     presenting = 0;
     babbling = 0;
+    digest = 32'h811c_9dc5;
   end
+
+  // Fold one queued frame into the digest, byte by byte (FNV-1a)
+  //
+  // The due cycle is taken relative to the current cycle, so that the digest depends on the
+  // frames a test chose and not on when the test reached them.
+  function automatic void fold(int unsigned stream, bit has_seq, logic [15:0] seq,
+                               longint not_before);
+    logic [63:0] word;
+    longint lead;
+    lead = (not_before > i_cycle) ? not_before - i_cycle : 0;
+    word = {32'(lead), 8'(stream), 7'd0, has_seq, seq};
+    for (int b = 0; b < 8; b++) digest = (digest ^ 32'(word[8*b+:8])) * 32'h0100_0193;
+  endfunction
 
   // Queue one frame, in time order behind frames due no later
   function automatic void send(int unsigned stream, bit has_seq, logic [15:0] seq,
@@ -71,6 +86,7 @@ module tb_frer_parser #(
     item.seq = seq;
     item.not_before = not_before;
     sent++;
+    fold(stream, has_seq, seq, not_before);
     for (int k = pending.size() - 1; k >= 0; k--) begin
       if (pending[k].not_before <= not_before || (k == 0 && presenting)) begin
         pending.insert(k + 1, item);
