@@ -14,6 +14,14 @@
 
   logic [63:0] lists_before[PORTS][$];
   int unsigned inflight_starts;
+  int unsigned inflight_shift = INFLIGHT_SHIFT;
+  longint inflight_center;
+
+  // Text of a length in ns, in whole us where it is one
+  function automatic string ns_text(longint ns);
+    if (ns % 1000 == 0) return $sformatf("%0d us", ns / 1000);
+    return $sformatf("%0d ns", ns);
+  endfunction
 
   // Gate and hold changes at the outputs, labelled like the gate monitor's cycles
   bit         change_log_on;
@@ -299,7 +307,7 @@
     case (kind)
       0: offset = new_list ? INFLIGHT_FAR : q0;
       1: offset = new_list ? q0 : INFLIGHT_FAR;
-      default: offset = new_list ? q0 + INFLIGHT_SHIFT : q0 - INFLIGHT_SHIFT;
+      default: offset = new_list ? q0 + inflight_shift : q0 - inflight_shift;
     endcase
     offset = offset % CYCLE_NS;
     load_stream(i, 16'h2000 + i, 8'h01 << inflight_egress(i), ingress, 7, 8000, INFLIGHT_BYTES,
@@ -322,17 +330,35 @@
   endtask
 
   // One frame per stream on each of ports 0 to 2, every cycle from 32 cycles before to 32
-  // cycles after the boundary cycle
+  // cycles after a cycle near the boundary
+  function automatic flt_req_t inflight_request(int j);
+    flt_req_t req;
+    longint k = inflight_center - 32 + j / INFLIGHT_PORTS;
+    req = '0;
+    req.match = 1;
+    req.handle = 8'(j);
+    req.cls = 3'd7;
+    req.len = BYTES_W'(INFLIGHT_BYTES);
+    req.ts_ns = 32'((ns_at(k) - 128'(8 * (INFLIGHT_BYTES + 8))) % NS_PER_SEC_W);
+    return req;
+  endfunction
+
+  // Whether a pass of the old schedule took the new schedule's slots under the rule of the
+  // decided stretch, once the switch has swapped the banks
+  function automatic bit moved_to_new(judgment_t j);
+    bit pass = 1;
+    int reason = 0;
+    bit use_new;
+    int n_new;
+    across_boundary(j.port, inflight_request(j.handle), 1, pass, reason, use_new, n_new);
+    return pass && use_new;
+  endfunction
+
   task automatic send_inflight_frames(longint k_boundary);
+    inflight_center = k_boundary;
     for (int j = 0; j < INFLIGHT_STREAMS; j++) begin
-      flt_req_t req;
+      flt_req_t req = inflight_request(j);
       longint k = k_boundary - 32 + j / INFLIGHT_PORTS;
-      req = '0;
-      req.match = 1;
-      req.handle = 8'(j);
-      req.cls = 3'd7;
-      req.len = BYTES_W'(INFLIGHT_BYTES);
-      req.ts_ns = 32'((ns_at(k) - 128'(8 * (INFLIGHT_BYTES + 8))) % NS_PER_SEC_W);
       case (j % INFLIGHT_PORTS)
         0: g_port[0].u_parser.send(req, k, 0);
         1: g_port[1].u_parser.send(req, k, 0);
@@ -348,13 +374,15 @@
 
   // A passed frame of the new schedule starts once, in its window, which the wire monitor
   // checks. A frame passed on the old schedule has its window after the boundary, where
-  // that schedule is gone, so the queue manager must discard it.
+  // that schedule is gone, so the queue manager must discard it, unless the reference model
+  // gives it the new schedule's slots because that window lies at or after the boundary.
   task automatic check_inflight_frames(int old_bank, string what);
     int unsigned counts[3];
     int unsigned passes[3];
     int unsigned straddled[3];
     int unsigned old_discards[PORTS];
     int unsigned far_unmatched = 0;
+    bit moved;
     foreach (counts[s]) begin
       counts[s] = 0;
       passes[s] = 0;
@@ -379,13 +407,14 @@
       if (j.pass) passes[s]++;
       if (j.accepted_at < switch_cycle && j.cycle >= switch_cycle) straddled[s]++;
       if (!j.pass || s == 2) continue;
+      moved = s == 0 && moved_to_new(j);
       for (int e = 0; e < PORTS; e++) begin
         int unsigned pops;
         if (!j.egress[e]) continue;
         pops = instance_pops(e, j.handle, j.n, j.accepted_at);
-        if (s == 0) old_discards[e]++;
+        if (s == 0 && !moved) old_discards[e]++;
         else inflight_starts++;
-        check(pops == (s == 1 ? 1 : 0),
+        check(pops == (s == 1 || moved ? 1 : 0),
               $sformatf("%s: handle %0d passed on the %s schedule, %0d starts on port %0d", what,
                         j.handle, s == 0 ? "old" : "new", pops, e));
       end
@@ -406,7 +435,12 @@
     logic [127:0] boundary;
     longint k_boundary;
     int old_bank;
+    int center;
     bench_start(300_000);
+
+    // Draw how far the windows of the third kind move, and the centre of the frames
+    inflight_shift = draw("window shift", INFLIGHT_SHIFT, 2_000, 28_000);
+    center = int'(draw("frame centre after boundary cycle", 24, 0, 48)) - 24;
     configure_inflight();
     load_inflight_list(0, 0);
     commit_full(boundary_after(u_ptp.cycle, 250_000));
@@ -426,9 +460,9 @@
     approach_switch(7_700_000);
     k_boundary = cycle_holding(boundary);
     old_bank = swaps_seen;
-    send_inflight_frames(k_boundary);
+    send_inflight_frames(k_boundary + center);
     note($sformatf("%0d frames on ports 0 to 2 from cycle %0d to %0d, boundary cycle %0d",
-                   INFLIGHT_STREAMS, k_boundary - 32, k_boundary + 32, k_boundary));
+                   INFLIGHT_STREAMS, k_boundary + center - 32, k_boundary + center + 32, k_boundary));
     wait_switch();
     check(switch_cycle == k_boundary, $sformatf("switch in cycle %0d, boundary cycle %0d",
                                                 switch_cycle, k_boundary));
@@ -452,15 +486,32 @@
     longint k_open = -1;
     longint recovery;
     int w;
+    int unsigned drop_before;
+    int unsigned drift;
+    int unsigned drift_floor;
+    int unsigned holdover_floor;
+    int unsigned holdover;
+    bit slow;
     bench_start();
     configure_ports();
+
+    // Draw the dropout, the drift and the holdover limit. The drift moves the boundary by
+    // at least 6 ns, so that holdover time and true time put it in different cycles, and the
+    // limit covers the dropout up to 100 us after the boundary.
+    drop_before = draw("dropout before boundary", 250_000, 75_000, 400_000);
+    drift_floor = 6_000_000 / (drop_before / 1_000);
+    drift = draw("drift ppb", 100_000, drift_floor, 150_000);
+    slow = draw_one("drift slow", {0, 1});
+    holdover_floor = (drop_before + 100_000) / 1_876 * 1_000 + 20_000;
+    holdover = draw("holdover cycles", 533_000, holdover_floor, 1_066_000);
+    write_drawn(A_HOLDOVER, holdover, 533_000);
 
     // Load an old list that opens port 1 in mid-cycle only
     load_stream(0, 16'h4000, 8'h02, 0, 7, 8000, 64, 1, offset_for_slot(15_000, 64),
                 bound_for(64, 0));
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
-    u_ptp.set_drift(100_000);
+    u_ptp.set_drift(slow ? -longint'(drift) : longint'(drift));
     bench_read(A_SWITCH_COUNT, count_before);
 
     // Open port 1 at the boundary in the new list, and port 2 every 500 us
@@ -470,13 +521,13 @@
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     boundary = switch_ns;
     check(model.rec_shadow[1][0] == 0, "new window of port 1 not at slot 0");
-    approach_switch(7_600_000);
+    approach_switch(drop_before <= 350_000 ? 7_600_000 : CYCLE_NS - drop_before - 50_000);
 
-    // Drop time 250 us before the boundary, so that the decision point passes in holdover
-    wait_until_ns(boundary - 128'd250_000);
+    // Drop time before the decision point, so that the decision point passes in holdover
+    wait_until_ns(boundary - 128'(drop_before));
     k_drop = u_ptp.set_valid(0);
-    note($sformatf("time invalid from cycle %0d, 100 ppm drift, holdover %0d cycles", k_drop,
-                   model.cfg.holdover));
+    note($sformatf("time invalid from cycle %0d, %s%0d ppm drift, holdover %0d cycles", k_drop,
+                   slow ? "-" : "", drift / 1_000, model.cfg.holdover));
     wait_cycles(TIME_LEAD + 100);
     bench_read(A_STATUS, value);
     check(value[6] && value[5] && value[1] && !value[8] && !value[4],
@@ -644,24 +695,43 @@
     wait_switch();
   endtask
 
+  // Draw a step from inside the decided stretch that lands up to 15 us past the boundary,
+  // ahead of the first window of the new list
   task automatic test_step_forward_boundary();
+    longint ahead;
+    longint beyond;
+    inflight_shift = draw("window shift", INFLIGHT_SHIFT, 2_000, 28_000);
     start_step_lists();
     load_inflight_list(1, 1);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     inflight_starts = 0;
-    step_switch_case(5_000, 0, 10_000, "forward 10 us from 5 us before the boundary");
+    ahead = draw("step before boundary", 5_000, 1_000, 40_000);
+    beyond = draw("landing after boundary", 5_000, 1_000, 15_000);
+    step_switch_case(ahead, 0, ahead + beyond,
+                     $sformatf("forward %s from %s before the boundary", ns_text(ahead + beyond),
+                               ns_text(ahead)));
     expect_starts(inflight_starts, "forward step");
   endtask
 
+  // Draw backward steps that land before the boundary, first within the switch's lookup and
+  // then after it has ended
   task automatic test_step_backward_boundary();
+    longint after_cycles;
+    longint after_ns;
+    longint back;
+    inflight_shift = draw("window shift", INFLIGHT_SHIFT, 2_000, 28_000);
     start_step_lists();
     load_inflight_list(1, 1);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     inflight_starts = 0;
-    step_switch_case(0, 3, -10_000, "back 10 us from 3 cycles after the boundary");
-    expect_starts(inflight_starts, "backward step 3 cycles after the boundary");
+    after_cycles = draw("step cycles after boundary", 3, 1, 16);
+    back = draw("backward step", 10_000, 2_000, 30_000);
+    step_switch_case(0, after_cycles, -back, $sformatf("back %s from %0d cycles after the boundary",
+                                                       ns_text(back), after_cycles));
+    expect_starts(inflight_starts, $sformatf("backward step %0d cycles after the boundary",
+                                             after_cycles));
 
-    // Repeat 2 us after the boundary, back to the first list. Skip a hypercycle first,
+    // Repeat after the lookup has ended, back to the first list. Skip a hypercycle first,
     // so that no frame repeats an instance of the first case.
     void'(u_ptp.step(CYCLE_NS));
     wait_cycles(TIME_LEAD + RESYNC_CYCLES + RESYNC_SLACK + 8);
@@ -669,8 +739,13 @@
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     inflight_starts = 0;
     wire_checked = 0;
-    step_switch_case(0, 1066, -10_000, "back 10 us from 2 us after the boundary");
-    expect_starts(inflight_starts, "backward step 2 us after the boundary");
+    after_ns = draw("step ns after boundary", 2_000, 500, 20_000);
+    back = draw("backward step", 10_000, after_ns + 2_000, after_ns + 30_000);
+    after_cycles = after_ns * 1_000 / 1_876;
+    step_switch_case(0, after_cycles, -back, $sformatf("back %s from %s after the boundary",
+                                                       ns_text(back), ns_text(after_ns)));
+    expect_starts(inflight_starts, $sformatf("backward step %s after the boundary",
+                                             ns_text(after_ns)));
   endtask
 
   task automatic fault_dispatch(input string name, output bit found);

@@ -10,6 +10,13 @@
   logic [31:0] sf_switch_count;
   logic [31:0] sf_late_count;
 
+  // Number with thousands separators
+  function automatic string grouped(longint n);
+    if (n < 0) return {"-", grouped(-n)};
+    if (n < 1000) return $sformatf("%0d", n);
+    return {grouped(n / 1000), $sformatf(",%03d", n % 1000)};
+  endfunction
+
   // Dense list with its last stream moved, so that consecutive lists differ
   task automatic sf_load_list(int unsigned shift_ns);
     load_dense_list();
@@ -158,38 +165,55 @@
     sf_check_switch(boundary, "restart 5 ms earlier");
   endtask
 
-  // Two steps before the first lookup, the second landing land_ns before the boundary
+  // Two steps before the first lookup, the second landing land_ns before the boundary. The
+  // first step and the gap are drawn, and the second step goes back where the landing
+  // leaves room for it.
   task automatic second_step_case(int unsigned shift_ns, longint land_ns, string what);
     logic [127:0] boundary;
     longint k_first;
     longint delta;
+    longint first_before;
+    longint first_delta;
+    longint gap;
+    bit backward;
+    first_before = draw("first step before boundary", 50_000, 30_000, 60_000);
+    gap = draw("cycles between the steps", 4, 2, 40);
+    backward = land_ns >= 1_000 ? draw_one("second step backward", {0, 1}) : 0;
+    if (backward)
+      first_delta = draw("first step", 10_000, first_before - land_ns + 200,
+                         first_before - 2 * gap - 200);
+    else
+      first_delta = draw("first step", 10_000, 1_000, first_before - land_ns - 2 * gap - 300);
     sf_load_list(shift_ns);
     sf_skip_to(400_000);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     boundary = switch_ns;
     sf_mark();
-    wait_until_ns(boundary - 128'd55_000);
+    wait_until_ns(boundary - 128'(first_before + 5_000));
     sf_expect_decided($sformatf("%s, before the steps", what));
-    k_first = cycle_holding(boundary - 128'd50_000);
-    step_at(k_first, 10_000);
-    delta = longint'(boundary - 128'(land_ns) - ns_at(k_first + 4));
-    step_at(k_first + 4, delta);
+    k_first = cycle_holding(boundary - 128'(first_before));
+    step_at(k_first, first_delta);
+    delta = longint'(boundary - 128'(land_ns)) - longint'(ns_at(k_first + gap));
+    step_at(k_first + gap, delta);
     note($sformatf("%s: steps in cycles %0d and %0d, the second of %0d ns to %0d ns before the boundary",
-                   what, k_first, k_first + 4, delta, land_ns));
-    while (u_ptp.cycle < k_first + 4 + SF_SETTLE) @(negedge clk);
+                   what, k_first, k_first + gap, delta, land_ns));
+    while (u_ptp.cycle < k_first + gap + SF_SETTLE) @(negedge clk);
     wait_switch();
     sf_check_switch(boundary, what);
   endtask
 
   task automatic test_second_step_near_end();
+    longint land;
     bench_start(400_000);
     sf_load_list(0);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
-    second_step_case(200_000, 1_500, "second step 1,500 ns before the boundary");
+    land = draw("landing before boundary", 1_500, 1_000, 20_000);
+    second_step_case(200_000, land, $sformatf("second step %s ns before the boundary", grouped(land)));
 
     // The boundary then falls inside the lookup of the second step, then on its first cycle
-    second_step_case(0, 20, "second step 20 ns before the boundary");
+    land = draw("landing before boundary", 20, 2, 60);
+    second_step_case(0, land, $sformatf("second step %s ns before the boundary", grouped(land)));
     second_step_case(200_000, 0, "second step onto the boundary");
   endtask
 
@@ -198,19 +222,28 @@
     logic [127:0] boundary;
     longint k_step;
     logic [31:0] status;
+    longint margin;
+    longint ahead;
+    longint beyond;
     bench_start(400_000);
+
+    // Draw the margin, and a step from before its decision point to past the boundary
+    margin = draw("switch margin", 65_536, 4_096, 200_000);
+    ahead = draw("step before decision point", 5_000, 100, 50_000);
+    beyond = draw("landing after boundary", 5_000, 10, 40_000);
+    write_drawn(A_SWITCH_MARGIN, margin, 65_536);
     load_dense_list();
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     boundary = switch_ns;
     check(!switch_late, "switch expected late");
     sf_mark();
-    wait_until_ns(boundary - 128'd75_536);
+    wait_until_ns(boundary - 128'(margin + ahead + 5_000));
     bench_read(A_STATUS, status);
     check(status[1] && !status[8], $sformatf("STATUS 0x%08h before the step, expected pending", status));
-    k_step = cycle_holding(boundary - 128'd70_536);
-    step_at(k_step, 75_536);
-    note($sformatf("step of 75,536 ns in cycle %0d from position %0d", k_step,
-                   position_of(ns_at(k_step - 1))));
+    k_step = cycle_holding(boundary - 128'(margin + ahead));
+    step_at(k_step, margin + ahead + beyond);
+    note($sformatf("step of %s ns in cycle %0d from position %0d", grouped(margin + ahead + beyond),
+                   k_step, position_of(ns_at(k_step - 1))));
     while (u_ptp.cycle < k_step + SF_SETTLE) @(negedge clk);
     sf_check_switch(boundary, "forward over the decision point and the boundary");
   endtask
@@ -223,7 +256,22 @@
     logic [15:0] generation;
     commit_result_t expected;
     int polls;
+    int unsigned base_busy;
+    int unsigned base_pending;
+    int unsigned base_decided;
+    int unsigned base_after;
+    int unsigned pause;
+    longint write_before;
     bench_start(400_000);
+
+    // Draw the written values, the wait before the pending write and the time of the write
+    // while decided, which leaves room for the checks before the boundary
+    base_busy = draw("BASE_NS while computed", 1_000, 1, 999_999_999);
+    base_pending = draw("BASE_NS while pending", 2_000, 1, 999_999_999);
+    base_decided = draw("BASE_NS while decided", 3_000, 1, 999_999_999);
+    base_after = draw("BASE_NS after the switch", 4_000, 1, 999_999_999);
+    pause = draw("cycles before the pending write", 0, 0, 100_000);
+    write_before = draw("decided write before boundary", 60_000, 5_000, 62_000);
     load_dense_list();
     bench_read(A_STEP_COUNT, steps);
 
@@ -241,7 +289,7 @@
     irq_rise_cycle = -1;
     commit_write_cycle = u_ptp.cycle;
     bench_write(A_COMMIT, {generation, 8'd0, 6'd0, 2'(MODE_FULL)});
-    bench_refused(1, A_BASE_NS, 32'd1_000, ERR_BUSY, "BASE_NS while the commit is computed");
+    bench_refused(1, A_BASE_NS, base_busy, ERR_BUSY, "BASE_NS while the commit is computed");
     bench_read(A_STATUS, status);
     check(status[0], $sformatf("STATUS 0x%08h after the refusal, expected busy", status));
     polls = 0;
@@ -255,11 +303,12 @@
     sf_mark();
 
     // Pending, then decided
-    bench_refused(1, A_BASE_NS, 32'd2_000, ERR_BUSY, "BASE_NS while pending");
+    wait_cycles(pause);
+    bench_refused(1, A_BASE_NS, base_pending, ERR_BUSY, "BASE_NS while pending");
     bench_expect(A_BASE_NS, 0, '1, "BASE_NS after the refusal while pending");
-    wait_until_ns(switch_ns - 128'd60_000);
+    wait_until_ns(switch_ns - 128'(write_before));
     sf_expect_decided("before the write");
-    bench_refused(1, A_BASE_NS, 32'd3_000, ERR_BUSY, "BASE_NS while decided");
+    bench_refused(1, A_BASE_NS, base_decided, ERR_BUSY, "BASE_NS while decided");
     bench_expect(A_BASE_NS, 0, '1, "BASE_NS after the refusal while decided");
     wait_cycles(SF_SETTLE);
     bench_read(A_STATUS, status);
@@ -270,8 +319,8 @@
 
     // Accepted again once the switch has happened
     resync_window(u_ptp.cycle, u_ptp.cycle + SF_SETTLE + 16, "BASE_NS write");
-    bench_write(A_BASE_NS, 4_000);
-    bench_expect(A_BASE_NS, 4_000, '1, "BASE_NS after the switch");
+    bench_write(A_BASE_NS, base_after);
+    bench_expect(A_BASE_NS, base_after, '1, "BASE_NS after the switch");
     wait_cycles(SF_SETTLE + 40);
     bench_read(A_STATUS, status);
     check(status[5], $sformatf("STATUS 0x%08h after the write, expected synced", status));
@@ -280,27 +329,38 @@
   // HOLD_ADVANCE at or above SWITCH_MARGIN
   task automatic test_hold_advance_above_margin();
     bit accepted;
+    int unsigned margin;
+    int unsigned above;
+    int unsigned below;
     bench_start(400_000);
+
+    // Draw the margin, a value above it and a legal value below it
+    margin = draw("switch margin", 4_096, 4_096, 60_000);
+    above = draw("hold advance above margin", 12_000, margin + 1, 65_535);
+    below = draw("hold advance below margin", 4_095, 64, margin - 1);
     load_dense_list();
-    bench_write(A_SWITCH_MARGIN, 4_096);
+    bench_write(A_SWITCH_MARGIN, margin);
     bench_write(A_FAULT_CLASSES, 32'hFFFF_FFFF);
 
-    bench_write(A_HOLD_ADVANCE, 12_000);
+    bench_write(A_HOLD_ADVANCE, above);
     commit(MODE_FULL, 0, boundary_after(u_ptp.cycle, 300_000), accepted, 0);
-    check(!accepted, "HOLD_ADVANCE 12,000 with SWITCH_MARGIN 4,096 accepted");
-    bench_expect(A_FAULT, 32'(F_CONFIG), 32'h00FF_00FF, "FAULT after HOLD_ADVANCE 12,000");
+    check(!accepted, $sformatf("HOLD_ADVANCE %s with SWITCH_MARGIN %s accepted", grouped(above),
+                               grouped(margin)));
+    bench_expect(A_FAULT, 32'(F_CONFIG), 32'h00FF_00FF, $sformatf("FAULT after HOLD_ADVANCE %s",
+                                                                  grouped(above)));
     bench_expect(A_FAULT_CLASSES, 32'h1 << F_CONFIG, 32'h1 << F_CONFIG, "FAULT_CLASSES");
 
-    bench_write(A_HOLD_ADVANCE, 4_096);
+    bench_write(A_HOLD_ADVANCE, margin);
     commit(MODE_FULL, 0, boundary_after(u_ptp.cycle, 300_000), accepted, 0);
     check(!accepted, "HOLD_ADVANCE equal to SWITCH_MARGIN accepted");
-    bench_expect(A_FAULT, 32'(F_CONFIG), 32'h00FF_00FF, "FAULT after HOLD_ADVANCE 4,096");
+    bench_expect(A_FAULT, 32'(F_CONFIG), 32'h00FF_00FF, $sformatf("FAULT after HOLD_ADVANCE %s",
+                                                                  grouped(margin)));
 
-    bench_write(A_HOLD_ADVANCE, 4_095);
+    bench_write(A_HOLD_ADVANCE, below);
     commit(MODE_FULL, 0, boundary_after(u_ptp.cycle, 300_000), accepted);
     sf_mark();
     wait_switch();
-    sf_check_switch(switch_ns, "HOLD_ADVANCE 4,095");
+    sf_check_switch(switch_ns, $sformatf("HOLD_ADVANCE %s", grouped(below)));
   endtask
 
   task automatic switch_fault_dispatch(input string name, output bit found);

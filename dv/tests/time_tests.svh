@@ -286,12 +286,35 @@
     wait_cycles(50_000);
   endtask
 
+  // Write a register only where the drawn value differs from its reset value, so that seed 1
+  // keeps the cycles of the written case
+  task automatic write_drawn(logic [15:0] addr, int unsigned value, int unsigned reset_value);
+    if (value != reset_value) bench_write(addr, value);
+  endtask
+
   // Switch exactly at the change time
   task automatic test_switch_at_change();
     logic [31:0] value;
+    logic [127:0] boundary;
+    int unsigned count;
+    int unsigned bytes;
+    int unsigned margin;
+    int unsigned advance;
+    int unsigned ahead;
     bench_start();
-    load_basic_list(64, 6);
-    commit_full(boundary_after(u_ptp.cycle, 300_000));
+
+    // Draw the list, the margins and a change time up to 100 us ahead of the boundary
+    count = draw("streams", 6, 1, 8);
+    bytes = draw("frame bytes", 64, 64, 1522);
+    margin = draw("switch margin", 65_536, 4_096, 200_000);
+    advance = draw("hold advance", 1_024, 64, margin > 65_536 ? 65_535 : margin - 1);
+    ahead = draw("change before boundary", 0, 0, 100_000);
+    write_drawn(A_SWITCH_MARGIN, margin, 65_536);
+    write_drawn(A_HOLD_ADVANCE, advance, 1_024);
+    load_basic_list(bytes, count);
+    boundary = boundary_after(u_ptp.cycle, 300_000);
+    commit_full(boundary - 128'(ahead));
+    check(switch_ns == boundary, "switch not expected at the first boundary after the change time");
     check(!switch_late, "switch expected late");
     wait_switch();
     wait_cycles(30_000);
@@ -398,22 +421,38 @@
   task automatic test_step_edge(bit backward);
     int unsigned pos;
     int unsigned edge_position;
+    int unsigned port;
+    int unsigned search;
+    int unsigned near;
+    int unsigned beyond;
     bench_start();
     load_dense_list();
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
     wait_cycles(5_000);
-    pos = position_of(ns_at(u_ptp.cycle));
-    edge_position = next_edge(1, pos + 2_000);
-    note($sformatf("position %0d, next edge of port 1 at %0d", pos, edge_position));
 
-    // Land inside the run behind the edge, or step back out of it
+    // Draw the port and how far ahead the edge is looked for. The list has its edges in the
+    // first 120 us of every millisecond, so a search past 60 us would wait for the next one.
+    port = PORTS > 2 ? draw_one("port", {1, 2}) : 1;
+    search = draw("edge search ahead", 2_000, 2_000, 60_000);
+    pos = position_of(ns_at(u_ptp.cycle));
+    edge_position = next_edge(port, pos + search);
+    note($sformatf("position %0d, next edge of port %0d at %0d", pos, port, edge_position));
+    check(edge_position < CYCLE_NS - 100_000, "no edge ahead in the hypercycle");
+
+    // Land inside the run behind the edge, or step back out of it. The step is the distance
+    // to the edge plus the drawn part beyond it, so that it always crosses the edge.
     if (backward) begin
-      wait_until_ns(ns_at(u_ptp.cycle) + 128'(edge_position - pos) + 300);
-      step_and_measure(-10_000, "backward across an edge");
+      near = draw("after the edge", 300, 50, 10_000);
+      beyond = draw("landing before the edge", 9_700, 200, edge_position - 1_000 < 20_000 ?
+                    edge_position - 1_000 : 20_000);
+      wait_until_ns(ns_at(u_ptp.cycle) + 128'(edge_position - pos) + 128'(near));
+      step_and_measure(-longint'(near + beyond), "backward across an edge");
     end else begin
-      wait_until_ns(ns_at(u_ptp.cycle) + 128'(edge_position - pos) - 3_000);
-      step_and_measure(3_500, "forward across an edge");
+      near = draw("before the edge", 3_000, 200, 10_000);
+      beyond = draw("landing after the edge", 500, 200, 20_000);
+      wait_until_ns(ns_at(u_ptp.cycle) + 128'(edge_position - pos) - 128'(near));
+      step_and_measure(longint'(near + beyond), "forward across an edge");
     end
     wait_cycles(20_000);
   endtask
@@ -433,14 +472,30 @@
 
   task automatic test_step_pending();
     logic [31:0] value;
+    logic [127:0] boundary;
+    int unsigned ahead;
+    int unsigned beyond;
+    int unsigned pause;
+    int unsigned back;
+    longint elapsed;
     bench_start();
     load_dense_list();
     commit_full(boundary_after(u_ptp.cycle, 300_000));
-    wait_until_ns(switch_ns - 5_000);
-    step_and_measure(10_000, "forward across a pending switch");
+    boundary = switch_ns;
+
+    // Draw a forward step from inside the decided stretch to past the boundary
+    ahead = draw("step before boundary", 5_000, 500, 60_000);
+    beyond = draw("landing after boundary", 5_000, 500, 60_000);
+    wait_until_ns(boundary - 128'(ahead));
+    step_and_measure(longint'(ahead + beyond), "forward across a pending switch");
     check(!switch_pending, "switch not taken after the step");
-    wait_cycles(2_000);
-    step_and_measure(-10_000, "backward after the switch");
+
+    // Step back to before the boundary, which must not repeat the switch
+    pause = draw("cycles before the backward step", 2_000, 500, 20_000);
+    wait_cycles(pause);
+    elapsed = longint'(ns_at(u_ptp.next_free()) - boundary);
+    back = draw("backward step", 10_000, elapsed + 100, elapsed + 20_000);
+    step_and_measure(-longint'(back), "backward after the switch");
     bench_expect(A_SWITCH_COUNT, 1, '1, "SWITCH_COUNT");
     bench_read(A_STATUS, value);
     check(value[2], "backward step undid the switch");
@@ -450,18 +505,29 @@
   task automatic test_dropout(bit longer);
     logic [31:0] value;
     longint k;
-    int unsigned limit = 20_000;
+    int unsigned limit;
+    int unsigned drift;
+    int unsigned dropout;
+    bit slow;
     bench_start();
+
+    // Draw the holdover limit, the drift and the dropout, below the limit or past it
+    limit = draw("holdover cycles", 20_000, 5_000, 24_000);
+    drift = draw("drift ppb", 80_000, 0, 100_000);
+    slow = draw_one("drift slow", {0, 1});
+    if (longer) dropout = limit + draw("cycles past the limit", 10_000, 1_000, 15_000);
+    else dropout = draw("dropout cycles", limit / 2, 1_000, limit - 1_000);
     load_dense_list();
     for (int p = 0; p < PORTS; p++) bench_write(A_PORT_CFG + 16'(4 * p), 32'hC0C0_0FFF);
     bench_write(A_HOLDOVER, limit);
     bench_write(A_IRQ_STATUS, 32'h3F);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     wait_switch();
-    u_ptp.set_drift(80_000);
+    u_ptp.set_drift(slow ? -longint'(drift) : longint'(drift));
     wait_cycles(5_000);
     k = u_ptp.set_valid(0);
-    note($sformatf("valid dropped for %0d cycles with 80 ppm drift", longer ? limit + 10_000 : limit / 2));
+    note($sformatf("valid dropped for %0d cycles with %s%0d ppm drift", dropout, slow ? "-" : "",
+                   drift / 1_000));
     wait_cycles(TIME_LEAD + 100);
     bench_read(A_STATUS, value);
     check(value[6] && value[5], $sformatf("STATUS 0x%08h in holdover", value));
@@ -471,9 +537,9 @@
       check(value[4] && !cur_slot_valid, $sformatf("STATUS 0x%08h after holdover, safe expected", value));
       bench_read(A_IRQ_STATUS, value);
       check(value[4], "IRQ_STATUS safe bit not set");
-      wait_cycles(10_000 - 400);
+      wait_cycles(dropout - limit - 400);
     end else begin
-      wait_cycles(limit / 2 - 200);
+      wait_cycles(dropout - 200);
     end
     k = u_ptp.set_valid(1);
     wait_cycles(TIME_LEAD + TWO_SLOT_CYCLES + 100);
