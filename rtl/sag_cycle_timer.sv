@@ -241,6 +241,7 @@ module sag_cycle_timer
   end
 
   // Reduce ns minus base to the hypercycle position, two quotient bits per stage
+  logic [29:0] base_r;
   logic [29:0] base_c_r;
   logic [29:0] pa2_r;
   logic [29:0] pa3_r;
@@ -261,10 +262,13 @@ module sag_cycle_timer
     return x;
   endfunction
 
+  // Register the base with its complement, because a difference that wraps takes the
+  // complement and both must come from the same BASE_NS write
   always_ff @(posedge i_clk) begin
     logic [30:0] diff;
+    base_r   <= i_base_ns;
     base_c_r <= NS_SEC - i_base_ns;
-    diff = {1'b0, ns1_r} - {1'b0, i_base_ns};
+    diff = {1'b0, ns1_r} - {1'b0, base_r};
     pa2_r <= diff[30] ? (ns1_r + base_c_r) : diff[29:0];
     pa3_r <= reduce4(pa2_r, K5);
     pa4_r <= reduce4(pa3_r, K3);
