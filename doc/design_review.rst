@@ -54,7 +54,12 @@ First review
      - high
      - After the decision, hold is the old list's hold OR the new list's
        lead, and the time until close is capped at the boundary plus the
-       time that entry 0 of the new list keeps the gates open. The lead
+       time that entry 0 of the new list keeps the gates open. For the
+       port's scheduled classes that extension applies only where the old
+       list's last window and the new list's first window belong to the same
+       stream, because a frame that runs on past the boundary otherwise
+       takes the window of another stream (found later by
+       ``tb_top.switch_wrap_same_class``). The lead
        covers only the new list's final hold run, which reaches the end of
        the list and goes on into entry 0, from the decision threshold at the
        earliest, so earlier windows of the new list hold nothing back before
@@ -64,7 +69,8 @@ First review
        ``tb_top.switch_hold_large_margin``,
        ``tb_gate_unit.ready_ontime``, ``tb_gate_unit.wrap_lead``,
        ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``,
-       ``tb_gate_unit.tail_open_head``
+       ``tb_gate_unit.tail_open_head``, ``tb_top.switch_wrap_same_class``,
+       ``tb_top.switch_wrap_closed_class``, ``tb_top.switch_wrap_other_class``
    * - R5
      - Placement records were never cleared, and a remove read the
        descriptor that software had already zeroed, so windows leaked or a
