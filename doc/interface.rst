@@ -847,7 +847,10 @@ placement record, alongside the filter table walk. With ``s`` the start slot
 of the record and ``L`` the window length, the window is the tail owner when
 ``s >= 31,250 - L`` and the head owner when ``s > 31,250 - L`` or ``s = 0``.
 A head owner is therefore also the tail owner of its list, unless its window
-starts at slot 0.
+starts at slot 0. A window at slot 0 of an earlier instance is not recorded,
+so such a list has no head owner and the scheduled classes take no extension
+at a switch to it. Nothing is lost by that, because such a window continues no
+window of the old list.
 
 Each port executor compares the tail owner of the active bank with the head
 owner of the new bank in a register stage of its own, and the result applies
