@@ -633,9 +633,11 @@ module sag_port_exec
       (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(a_s[D_W-1] && !a_val_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (mode_r == EX_RUN) |-> !ds1_r[D_W-1]);
 
-  // Lookup and seek finish within their bound
+  // Lookup and seek finish within their bound of the last seek start
+  //
+  // A second step during a lookup starts it again, so the count begins anew there.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      not ((mode_r != EX_RUN && mode_r != EX_IDLE && mode_r != EX_HOLD) [*56]));
+      not ((mode_r != EX_RUN && mode_r != EX_IDLE && mode_r != EX_HOLD && !seek_start) [*56]));
 
   // Outputs stay put from a swap inside a resynchronization until its seek
   logic hold_still;
