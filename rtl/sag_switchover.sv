@@ -278,20 +278,23 @@ module sag_switchover
   // Compare every valid time sample with B_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
-  time_compare_t cmp_t_r;
-  logic          probe_ok_r;
-  logic          due_next_r;
-  logic          due_r;
+  time_compare_t       cmp_t_r;
+  logic                probe_ok_r;
+  logic          [1:0] probe_ok_dly_r;
+  logic                due_next_r;
+  logic                due_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_ok_r <= 1'b0;
-      due_next_r <= 1'b0;
-      due_r      <= 1'b0;
+      probe_ok_r     <= 1'b0;
+      probe_ok_dly_r <= '0;
+      due_next_r     <= 1'b0;
+      due_r          <= 1'b0;
     end else begin
-      probe_ok_r <= i_probe_valid;
-      due_next_r <= probe_ok_r && combine_parts(cmp_t_r);
-      due_r      <= due_next_r;
+      probe_ok_r     <= i_probe_valid;
+      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
+      due_next_r     <= probe_ok_r && combine_parts(cmp_t_r);
+      due_r          <= due_next_r;
     end
   end
 
@@ -324,7 +327,11 @@ module sag_switchover
   // executors move to entry 0 of the new lists. Elsewhere due_r finds the cycle from the time
   // samples, the outputs keep their state and the lookup reads the new lists. A swap inside a
   // lookup, or outside any resynchronization, starts a new one.
-  assign bnd_swap = i_next_bnd && i_next_exact && !i_lookup && past_d_r;
+  //
+  // A boundary cycle whose next sample steps back before B_D does not hold B_D, so where a
+  // valid sample is compared the boundary swap also waits for due_r.
+  assign bnd_swap = i_next_bnd && i_next_exact && !i_lookup && past_d_r
+      && (due_r || !probe_ok_dly_r[1]);
   assign swap = dec_r && (bnd_swap || due_r);
 
   // Arm the request ARM_CYCLES after it, once the change time is reduced and every executor
@@ -401,16 +408,6 @@ module sag_switchover
   end
 
 `ifndef SYNTHESIS
-  // Validity of the sample that due_r compares
-  logic [1:0] probe_ok_dly_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      probe_ok_dly_r <= '0;
-    end else begin
-      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
-    end
-  end
 
   // No new request while one is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_ready |-> !pend_r);
