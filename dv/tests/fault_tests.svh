@@ -724,7 +724,10 @@
     load_inflight_list(1, 1);
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     inflight_starts = 0;
-    after_cycles = draw("step cycles after boundary", 3, 1, 16);
+    // Step two cycles after the boundary cycle at the earliest. A step in the next cycle
+    // takes the time back before B, so the boundary cycle no longer holds B and the switch
+    // waits until the time reaches B again, which is another case.
+    after_cycles = draw("step cycles after boundary", 3, 2, 16);
     back = draw("backward step", 10_000, 2_000, 30_000);
     step_switch_case(0, after_cycles, -back, $sformatf("back %s from %0d cycles after the boundary",
                                                        ns_text(back), after_cycles));
