@@ -21,10 +21,13 @@ Not built yet
    * - Item
      - Reason
    * - The 50-seed regression
-     - ``make regress SEEDS=50`` takes about seven hours at two jobs on the
-       development machine. It was stopped after 42 distinct runs on the RTL of release 1.0
-       (seed 1 of all 20 tests and seed 2 of 19, all passed) and was not run
-       on the present RTL, so no figure for 50 seeds is claimed.
+     - ``make regress SEEDS=50`` on the 36 tests of its list needs about 5.7
+       hours at six jobs on the development machine. On the RTL of commit
+       76b1deb it was stopped after seeds 1 to 15 (542 runs), with two
+       failures that are fixed (see the verification guide), and the
+       seeds after 15 were not run on the RTL on main. Release 1.0 had
+       stopped after 42 runs, so this is the second attempt, and no figure
+       for 50 seeds is claimed.
    * - Top-level tests at the reduced size (2 ports, 16 streams)
      - Seven smoke tests run at that size in ``make test``. The other
        top-level tests name ports 2 to 7 or streams above 15 and run at full
@@ -60,12 +63,29 @@ Weaknesses
        lie after the boundary when the stream's bound plus ``ARRIVAL_EARLY``
        exceeds ``SWITCH_MARGIN``. The specification tells you to keep below
        that, and nothing checks it.
-   * - An old run that wraps the boundary, at a switch that gives the slots
-       after it to another stream of the same class
-     - Found by reading, not run. A frame that starts in the old run before
-       the boundary passes the length check against the boundary plus the time
-       that entry 0 of the new list keeps its class open, so it can run into a
-       window of another stream of that class, whose frame then misses it.
+   * - A backward step in the cycle after a boundary cycle
+     - A decided switch whose boundary cycle is followed by a step back
+       before the boundary now waits until the time reaches the boundary
+       again, as the specification asks. This was seen in one run of
+       ``tb_top.switch_step_backward_boundary`` on seed 14 before its draw
+       range left that case out, and no test of the suite covers it.
+   * - Classes that a port does not schedule, at a switch
+     - Found by reading, not run. Their time until close keeps the extension
+       by entry 0 of the new list, so an express frame of such a class,
+       started in the old list's free time, can run into a slot-0 window
+       that the new list gives to a stream of that class.
+   * - The first switch after reset
+     - Found by reading, not run. Until that switch no class counts as
+       scheduled, so a frame started under the default gate register can
+       run into a window at slot 0 of the first list.
+   * - A window that goes on across a switch
+     - Found by reading, not run. Where the old list's last window and the
+       new list's first window belong to the same stream, the extension is
+       the whole of entry 0 of the new list. If that entry also holds an
+       abutting window of another stream of the same class, a frame at the
+       head of the class queue that started late can reach into it. As
+       inside a hypercycle, this relies on the queue manager discarding a
+       frame not started within ``START_GUARD``.
    * - Filter table copy and request rate in the decided stretch
      - The filter keeps its own copy of the last compiled filter table (one
        256 x 64 RAM), because the banks have no read port of the shadow table
@@ -98,12 +118,33 @@ Weaknesses
      - The counter works from the MAC merge busy level, so an express frame
        that ends inside the cycle holding its close, before the close, still
        counts as an overrun. The specification states it.
-   * - Continuous integration time
-     - ``.ci/run`` took 34 minutes on eight cores with 192 CPU-minutes, past
-       the half hour it aims at, while a layout run shared the machine for
-       its first 20 minutes. Six tests have left the coverage run since, about
-       34 CPU-minutes. A run on two cores was not measured, and from the
-       CPU-minutes it would take about 80 minutes.
+   * - Continuous integration time on two cores
+     - Not met after two attempts, each pinned to two CPUs while the other
+       six ran other work. On commit 363c225, with the cores split between
+       the lanes, the test lane ended after 72.5 minutes (234 tests passed)
+       and the coverage lane had done 85 of its 187 runs on one core when
+       the run was stopped at 80 minutes. On commit 9525c82, where each
+       lane takes every core, lint, elab, formal and mutants had passed and
+       121 of 240 tests and 73 of 191 coverage runs were done when the run
+       was stopped at 76 minutes. The checks take some 190 CPU-minutes, so
+       on two cores the run takes well over the 100 minutes it aims at,
+       until coverage or the top-level tests cost less.
+   * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
+     - The specification accepts 64 ns or more, but a preemptable frame can
+       only be held once its non-preemptable remainder has gone out (about
+       1,080 ns at 1 Gb/s in the testbench's MAC merge model), so a smaller
+       value lets a fragment reach into an express window. The seeded tests
+       draw it from 1,280 ns.
+   * - Reach of the random tests
+     - ``tb_top.traffic_random`` sends one frame per instance of each placed
+       stream in stretches under 1 ms, 4 to 71 scheduled starts per seed. In
+       20 seeds a ``SWITCHED`` drop never occurred and its branch for a
+       rejected commit was never taken. The regression checks that a test
+       drew a value on each seed, not that the value changed its stimulus.
+   * - ``overrun_hold_advance`` is not seeded
+     - Its check that at least one overrun happens holds for its written
+       phases only (2 overruns in 32 windows), so drawn phases could fail it
+       without a design fault.
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).

@@ -174,6 +174,14 @@ reach it.
      - ``tb_regs.switch_cycle``
    * - Sprayer and random lists
      - ``tb_top.commit_sprayer``, ``tb_top.commit_random``
+   * - A random configuration, list, traffic, sequence of incremental and
+       full commits and small time step, with every counter read back
+     - ``tb_top.traffic_random``
+   * - An old window that runs over the boundary of a switch whose new list
+       gives slot 0 to another stream of the same class, of a class that the
+       new list closes, or of another class
+     - ``tb_top.switch_wrap_same_class``, ``tb_top.switch_wrap_closed_class``,
+       ``tb_top.switch_wrap_other_class``
    * - Every output known after reset, in the netlist from an unknown state
      - ``tb_top.reset_outputs_known``
 
@@ -211,25 +219,64 @@ Seeds
 -----
 
 A test runs on seed 1 unless its row in a ``tests.txt`` file names another
-seed (``commit_random seed=2``). The seed sets the initial register state,
-the test's own random choices and the list generator. A row may also carry
-the flag ``known``, in either order with the seed. ``make test`` runs
-``commit_random`` and ``commit_sprayer`` on seeds 1 to 4.
+seed (``commit_random seed=2``). The seed sets the initial register state and
+the test's own choices. A row may also carry the flag ``known``, in either
+order with the seed. ``make test`` runs ``commit_random``,
+``commit_sprayer`` and ``traffic_random`` on more than one seed.
 
-``make regress SEEDS=N`` runs the top-level tests of ``dv/tests/regress.txt``
-on seeds 1 to N, ``JOBS`` at a time. A name with ``*`` in that list takes
-every matching test of ``dv/tests/tests.txt``, so a new ``switch_`` or
-``step_`` test joins the regression by itself. The run prints one line per
-test and seed, then ``regress: P passed, F failed of T runs`` and the failing
-test and seed pairs, and exits with 1 when any run failed. A test marked
-``known`` counts as failed there too.
+A top-level test draws its choices through ``draw`` and ``draw_one``
+(``dv/tb/tb_seed.svh``). On seed 1 they return the value the test was written
+with, so seed 1 runs the written case, and on any other seed they draw from
+the range that keeps that case (a step that still crosses the boundary, a
+frame that still reaches into the next window). Every drawn value is printed
+as a ``draw`` line, so a failing seed can be read from its log. The FRER
+testbench prints the frame count and a digest of the traffic of each port in
+the same form. ``traffic_random`` is random on every seed, seed 1 included.
 
-``make regress SEEDS=50 JOBS=2`` was started once on the released RTL, with
-20 tests in the list. It was stopped for lack of time after 42 distinct runs:
-seed 1 of every test, seed 2 of every test but ``step_boundary``, and seed 3
-of three tests. All of them passed. The 50-seed run has not been completed, and the known-issues list
-says so. ``make regress SEEDS=2`` also passed all 30 runs of the 15 tests the
-list held before the switch fault tests joined it.
+``make regress SEEDS=N`` runs the tests of ``dv/tests/regress.txt`` on seeds 1
+to N, ``JOBS`` at a time. A row names a testbench of ``dv/benches.sh`` and a
+test, as ``top.switch_at_change`` or ``frer.frer_random``, and a ``*`` takes
+every matching test of that testbench. A run on seed 2 or above whose log
+holds no ``draw`` line fails, because a test that draws nothing would repeat
+one run N times. The run prints one line per test and seed, then
+``regress: P passed, F failed of T runs`` and the failing test and seed
+pairs, and exits with 1 when any run failed. A test marked ``known`` counts
+as failed there too.
+
+The list holds the seeded tests of the switch, time step, flood, babble and
+random traffic cases, and the FRER tests whose traffic the seed changes. The
+long tests (``step_boundary``, the three ``target_babble_full`` tests,
+``switch_slot_zero``, ``switch_late``, ``switch_step_back_large_margin``,
+``switch_step_back_far``, ``switch_time_restart`` and
+``switch_hold_large_margin``) draw nothing and run once in ``make test``.
+``overrun_hold_advance`` is not seeded either, because its check that an
+overrun happens at all holds for its written phases only.
+
+``make regress SEEDS=50 JOBS=6`` was started on the RTL of commit 76b1deb,
+with 36 tests in the list (1,800 runs), on six of the eight cores while a
+layout and a two-core CI run shared the machine. At about 410 s of wall time
+per seed it would have needed about 5.7 hours, so it was stopped after 542
+runs, with seeds 1 to 15 complete. 540 runs passed and 2 failed, both on
+drawn values that the written cases do not reach:
+
+* Seed 11 of ``switch_second_step_near_end``. A second step 28 cycles after
+  the first started the lookup again, and the port executor's assertion of
+  the lookup bound counted across the restart. The assertion now counts from
+  the last seek start, as the specification bounds a resynchronization from
+  the last step.
+* Seed 14 of ``switch_step_backward_boundary``. The step went back 27 us in
+  the cycle after a boundary cycle whose time was exactly the boundary. The
+  block switched in that cycle, which no longer held the boundary, so the
+  ports ran on the new lists for the 27 us until the time reached the
+  boundary again, and the gates of port 1 differed from the old list there.
+  The boundary swap now also waits for the compared time sample. The test
+  draws its step from two cycles after the boundary cycle on, because a step
+  in the next cycle is another case, which no test of the suite covers.
+
+After both fixes, ``make regress SEEDS=4 JOBS=4 ONLY=top.s`` (the 18
+switch, step and single-stream tests of the list) passed all 72 runs on the
+RTL of commit 6ff1cca, which is the RTL on main. The other tests of the
+list, and every seed after 4, were not run again on it.
 
 Unit testbenches
 ----------------
@@ -464,11 +511,12 @@ The 45 empty bins and their reasons follow. The cross bins of
 Continuous integration
 ----------------------
 
-``.ci/run`` runs its phases in two lanes at the same time, which share the
-cores that ``nproc`` reports. Coverage runs in one lane on half of the
-cores, and the other lane runs the lint, the elaboration, the proofs, the
-mutants and ``make test`` one after another on the other half, because the
-two lanes take about as long. With one core, every phase runs in one lane.
+``.ci/run`` runs its phases in two lanes at the same time. Coverage runs in
+one lane, and the other lane runs the lint, the elaboration, the proofs, the
+mutants and ``make test`` one after another. Each lane starts a job per core
+that ``nproc`` reports, so the lanes share the cores while both run, and the
+lane that ends last keeps every core. With one core, every phase runs in one
+lane.
 Each phase writes its own log under ``build/ci``, which is printed when the
 phase ends, with its exit code, time and job count. The log of ``make test``
 is printed last, so the run closes with its count of passed and failed
