@@ -182,4 +182,7 @@ for id in "${ids[@]}"; do
 done
 
 echo "$killed killed, $survived survived, $waived waived, $timeout timeout, $nobuild nobuild, $gone gone, $noresult noresult"
-[ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$noresult" -eq 0 ]
+# Fail on a row whose line no longer holds its text, because text that moved needs its new
+# line in the table and a row whose line is gone leaves the table
+[ "$gone" -eq 0 ] || echo "mutants: give each gone row its new line, or take it out of the table"
+[ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$noresult" -eq 0 ] && [ "$gone" -eq 0 ]
