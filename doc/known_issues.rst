@@ -126,9 +126,11 @@ Weaknesses
        the run was stopped at 80 minutes. On commit 9525c82, where each
        lane takes every core, lint, elab, formal and mutants had passed and
        121 of 240 tests and 73 of 191 coverage runs were done when the run
-       was stopped at 76 minutes. The checks take some 190 CPU-minutes, so
-       on two cores the run takes well over the 100 minutes it aims at,
-       until coverage or the top-level tests cost less.
+       was stopped at 76 minutes, so the run needs more than the 100
+       minutes it aims at on two cores. The eight-core run of 26 minutes on
+       commit 57ebae4 took 179 CPU-minutes, which is about 90 minutes on two
+       cores even when no core idles, so coverage or the top-level tests
+       must cost less.
    * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
      - The specification accepts 64 ns or more, but a preemptable frame can
        only be held once its non-preemptable remainder has gone out (about

@@ -14,8 +14,10 @@ against the same schedule.
 This is release 1.0 of `sag_top` with the corrections that followed it. A
 decided switch now takes effect exactly in the output cycle that holds its
 boundary after any time step, restart or `BASE_NS` write, the hold lead before
-a switch comes from the new list's final hold run alone, and a frame accepted
-in the decided stretch is answered from the new schedule or dropped. Beside it
+a switch comes from the new list's final hold run alone, a frame accepted
+in the decided stretch is answered from the new schedule or dropped, and a
+frame of the old list no longer runs past the boundary into a window that the
+new list gives to another stream. Beside it
 stands the first companion block of the requirements, the FRER unit
 `sag_frer_top` (below). Every figure under measured results names the make
 target that measured it. What is not met or not done is in
@@ -155,7 +157,7 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports, 16 streams) build of both tops, the register headers, and the Verible format of every RTL file |
 | `make elab` | synthesis elaboration of both tops, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of both tops in the simulator, at full and reduced size, from a random initial register state |
-| `make regress SEEDS=N` | the random and traffic tests of `dv/tests/regress.txt` on seeds 1 to N |
+| `make regress SEEDS=N` | the seeded tests of `dv/tests/regress.txt` on seeds 1 to N, failing a run on seed 2 or above that drew nothing from its seed |
 | `make coverage` | line and branch coverage in Verilator, and the bins of the testbench covergroups |
 | `make formal` | reduced-size proofs (2 ports, 16 streams) |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
@@ -166,14 +168,13 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL |
 
 `.ci/run` runs coverage in one lane and the other checks in a second lane at
-the same time, each on half of the cores. On the RTL on main it took 34
-minutes on eight cores, with 192 CPU-minutes, while a layout run shared the
-machine for its first 20 minutes. Six tests were left out of coverage after
-that run, which saves about 34 CPU-minutes. The run on two cores was not
-measured. `make pnr` lays out the whole block at full size. It takes longer
-than the continuous integration allows on two cores, so it runs outside it,
-as do `make model`, `make regress`, `make synth`, `make io-paths` and
-`make equiv`.
+the same time, each with a job per core, so the lane that ends last keeps
+every core. On commit 57ebae4 it took 26 minutes on eight cores with 179
+CPU-minutes. It took more than 100 minutes on two cores, which is
+listed in [doc/known_issues.rst](doc/known_issues.rst). `make pnr` lays out
+the whole block at full size. It takes longer than the continuous integration
+allows on two cores, so it runs outside it, as do `make model`,
+`make regress`, `make synth`, `make io-paths` and `make equiv`.
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
@@ -196,21 +197,21 @@ on main.
 | Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Synthesis, full size, slow corner | no negative slack | met with 27 ps to spare (layout estimate) | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 200,964 cells, 44,022 registers, 72 macros | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate) | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 204,063 cells, 44,830 registers, 72 macros | `make synth` |
 | Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,299 output bits reached from an input port, every output driven by a flop | `make io-paths` |
-| Synthesized netlist equal to the RTL | proved | proved for the whole block (200,964 cells) in 170 s | `make equiv` |
-| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +135.0 ps, TNS 0 | `make pnr` |
-| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +1.2 ps at BC, +10.0 ps at WC | `make pnr` |
+| Synthesized netlist equal to the RTL | proved | proved for the whole block (204,063 cells) in 171 s | `make equiv` |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +117.4 ps, TNS 0 | `make pnr` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +3.4 ps at BC, +15.1 ps at WC | `make pnr` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr` |
-| Layout size | | 291,156 cells and 72 macros in a 417,877 um2 core, 41.0 % used | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved (224,992 cells) in 203 s | `make pnr` |
+| Layout size | | 299,057 cells and 72 macros in a 418,960 um2 core, 41.1 % used | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved (231,931 cells) in 103 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
 | Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Reduced-size proofs | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
-| Line and branch coverage of the RTL of both tops | 90 % | 98.6 % of lines (3,963 of 4,021), 98.4 % of branches (4,690 of 4,764) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
+| Line and branch coverage of the RTL of both tops | 90 % | 98.6 % of lines (4,020 of 4,078), 98.5 % of branches (4,757 of 4,831) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
 | Covergroup bins of the top-level testbench | | 84 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
-| Unit and top-level tests of both tops, at full and reduced size | all pass | 234 passed, 0 failed, none marked as a known failure | `make test` |
+| Unit and top-level tests of both tops, at full and reduced size | all pass | 240 passed, 0 failed, none marked as a known failure | `make test` |
 
 ### FRER unit
 
