@@ -62,11 +62,17 @@ write_job() {
   } > "$dir/job.yaml"
 }
 
+# Take the file list of the top
+file_list=rtl/sag.f
+case $top in
+  sag_frer*) file_list=rtl/sag_frer.f ;;
+esac
+
 # Write the reference of $2 into folder $1, with the source options in $3
 write_ref() {
   local dir=$1 unit_top=$2 extra=$3
   gatesyn ref --top "$unit_top" "${libs[@]}" $extra --threads "$threads" \
-    --findings "$dir/in/findings.txt" -o "$dir/in/ref.v" -F rtl/sag.f > "$dir/ref.log" 2>&1
+    --findings "$dir/in/findings.txt" -o "$dir/in/ref.v" -F "$file_list" > "$dir/ref.log" 2>&1
 }
 
 # Run the proof in folder $1 and record row $2 with cell count $3

@@ -5,10 +5,11 @@ out=${1:-build/synth}
 synth_top=${2:-sag_top}
 file_list=${3:-rtl/sag.f}
 mkdir -p "$out"
+threads=${SYNTH_THREADS:-$(nproc)}
 source tools/asap7_libs.sh
 
-echo "synth: $synth_top, slow corner, $(nproc) threads"
-gatesyn --top "$synth_top" "${libs[@]}" --threads "$(nproc)" \
+echo "synth: $synth_top, slow corner, $threads threads"
+gatesyn --top "$synth_top" "${libs[@]}" --threads "$threads" \
   "${synth_opts[@]}" --stat "$out/cells.txt" --stages "$out/stages" \
   -o "$out/$synth_top.v" -F "$file_list" 2>&1 | tee "$out/synth.log"
 
