@@ -180,13 +180,10 @@ FRER unit
        that do so keep the traffic away from the sweeps.
    * - Timing margin of the FRER top
      - Synthesis at the slow corner meets 533 MHz by its layout estimate with
-       12 ps to spare, while its ideal-clock report, which leaves out the
-       buffering of layout, shows -21.7 ps on the 32-bit latent difference
-       of the datapath (``make synth``). No layout of the FRER top was run.
-   * - Read-back delay line in the datapath
-     - The datapath carries the words it read through six stages for the
-       read command, about 3,300 of the 7,458 registers, although the words it
-       writes back for a read command are the same.
+       6 ps to spare, while its ideal-clock report, which leaves out the
+       buffering of layout, shows -35.9 ps from the arbiter's occupancy to the
+       sweep's handle and -5.0 ps on the latent difference of the datapath
+       (``make synth``).
    * - No register gives ``PORTS`` or ``STREAMS``
      - Software must know the size to choose legal ``PATHS`` values and
        handles.

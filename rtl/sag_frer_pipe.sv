@@ -49,9 +49,6 @@ module sag_frer_pipe
     input frer_state_t    i_dp_state,
     input frer_counters_t i_dp_counters,
     input frer_answer_t   i_dp_answer,
-    input frer_cfg_t      i_dp_read_cfg,
-    input frer_state_t    i_dp_read_state,
-    input frer_counters_t i_dp_read_counters,
 
     // Initialisation walk
     output logic o_init_done,
@@ -242,9 +239,11 @@ module sag_frer_pipe
   assign o_unconf        = answer && i_dp_answer.unconf;
   assign o_latent_fail   = i_dp_valid && i_dp_answer.latent_fail;
   assign o_latent_handle = i_dp_op.handle;
-  assign o_rb_cfg        = i_dp_read_cfg;
-  assign o_rb_state      = i_dp_read_state;
-  assign o_rb_counters   = i_dp_read_counters;
+
+  // Answer a read command from its write-back words, which are the words it read
+  assign o_rb_cfg        = i_dp_cfg;
+  assign o_rb_state      = i_dp_state;
+  assign o_rb_counters   = i_dp_counters;
 
 `ifndef SYNTHESIS
   // Keep each RAM to one access a cycle

@@ -22,12 +22,7 @@ module sag_frer_recover
     output frer_cfg_t      o_cfg,
     output frer_state_t    o_state,
     output frer_counters_t o_counters,
-    output frer_answer_t   o_answer,
-
-    // Words as read, for the read command
-    output frer_cfg_t      o_read_cfg,
-    output frer_state_t    o_read_state,
-    output frer_counters_t o_read_counters
+    output frer_answer_t   o_answer
 );
 
   localparam int unsigned LOST_W = $clog2(HISTORY_MAX + 1);
@@ -104,20 +99,16 @@ module sag_frer_recover
   frer_cfg_t                        s4_cfg_r;
   frer_cfg_t                        s5_cfg_r;
   frer_cfg_t                        s1_read_cfg_r;
-  frer_cfg_t                        s2_read_cfg_r;
-  frer_cfg_t                        s3_read_cfg_r;
-  frer_cfg_t                        s4_read_cfg_r;
-  frer_cfg_t                        s5_read_cfg_r;
   frer_state_t                      s1_read_state_r;
   frer_state_t                      s2_read_state_r;
   frer_state_t                      s3_read_state_r;
-  frer_state_t                      s4_read_state_r;
-  frer_state_t                      s5_read_state_r;
+  logic           [      CNT_W-1:0] s4_base_diff_r;
   frer_counters_t                   s1_read_counters_r;
   frer_counters_t                   s2_read_counters_r;
   frer_counters_t                   s3_read_counters_r;
   frer_counters_t                   s4_read_counters_r;
-  frer_counters_t                   s5_read_counters_r;
+
+  logic                             unused_read_cfg;
 
   // Stage 1 decode
   op_class_t                        in_class;
@@ -129,14 +120,12 @@ module sag_frer_recover
   logic           [      SEQ_W-1:0] back_diff;
   logic           [   FACTOR_W-1:0] factor;
   logic           [      CNT_W-1:0] passed;
-  logic           [      CNT_W-1:0] latent_low;
-  logic           [      CNT_W-1:0] latent_high;
+  logic           [      CNT_W-1:0] latent_value;
   logic           [      SEQ_W-1:0] s2_fwd_diff_r;
   logic           [      SEQ_W-1:0] s2_back_diff_r;
   logic           [HISTORY_MAX-1:0] s2_history_mask_r;
   logic           [HISTORY_MAX-1:0] s2_fill_mask_r;
-  logic           [      CNT_W-1:0] s2_latent_low_r;
-  logic           [      CNT_W-1:0] s2_latent_high_r;
+  logic           [      CNT_W-1:0] s2_latent_value_r;
   logic                             s2_recover_r;
   logic                             s2_generate_r;
   logic                             s2_remaining_zero_r;
@@ -259,12 +248,25 @@ module sag_frer_recover
   assign fwd_diff = s1_op_r.seq - s1_read_state_r.rec_seq;
   assign back_diff = s1_read_state_r.rec_seq - s1_op_r.seq;
 
-  // Start V as (x + 2x) and (4x - discarded). PATHS is 2 to 8 wherever V is used, so three bits of
-  // PATHS - 1 are enough.
+  // Take V in one sum, so that the next stage only carries it. PATHS is 2 to 8 wherever V is
+  // used, so three bits of PATHS - 1 are enough.
   assign factor = FACTOR_W'(s1_cfg_r.paths - PATHS_W'(1));
   assign passed = s1_read_counters_r[CNT_PASSED];
-  assign latent_low = (factor[0] ? passed : '0) + (factor[1] ? passed << 1 : '0);
-  assign latent_high = (factor[2] ? passed << 2 : '0) - s1_read_counters_r[CNT_DISCARDED];
+  assign latent_value = (factor[0] ? passed : '0) + (factor[1] ? passed << 1 : '0)
+      + (factor[2] ? passed << 2 : '0) - s1_read_counters_r[CNT_DISCARDED];
+
+  // Leave out the fields of the old configuration that no reset rule compares
+  assign unused_read_cfg = ^{
+    s1_read_cfg_r.latent_diff,
+    s1_read_cfg_r.reset_ticks,
+    s1_read_cfg_r.tag_mask,
+    s1_read_cfg_r.split_mask,
+    s1_read_cfg_r.reserved_0b,
+    s1_read_cfg_r.reserved_0a,
+    s1_read_cfg_r.reserved_09,
+    s1_read_cfg_r.reserved_05,
+    s1_read_cfg_r.take_no_seq
+  };
 
   // Compare old and new configuration. Both resets apply only when the new configuration recovers,
   // so a stream that leaves recover mode keeps its recovery state until it returns.
@@ -284,15 +286,13 @@ module sag_frer_recover
     s2_op_r <= s1_op_r;
     s2_class_r <= s1_class_r;
     s2_cfg_r <= s1_cfg_r;
-    s2_read_cfg_r <= s1_read_cfg_r;
     s2_read_state_r <= s1_read_state_r;
     s2_read_counters_r <= s1_read_counters_r;
     s2_fwd_diff_r <= fwd_diff;
     s2_back_diff_r <= back_diff;
     s2_history_mask_r <= positions_below(s1_cfg_r.history);
     s2_fill_mask_r <= positions_below(s1_read_state_r.fill);
-    s2_latent_low_r <= latent_low;
-    s2_latent_high_r <= latent_high;
+    s2_latent_value_r <= latent_value;
     s2_recover_r <= new_recover;
     s2_generate_r <= s1_cfg_r.mode == MODE_GENERATE;
     s2_remaining_zero_r <= s1_read_state_r.remaining == '0;
@@ -331,7 +331,6 @@ module sag_frer_recover
     s3_op_r <= s2_op_r;
     s3_class_r <= s2_class_r;
     s3_cfg_r <= s2_cfg_r;
-    s3_read_cfg_r <= s2_read_cfg_r;
     s3_read_state_r <= s2_read_state_r;
     s3_read_counters_r <= s2_read_counters_r;
     s3_past_r <= s2_back_diff_r[SEQ_W-1:HIST_LEN_W] == '0
@@ -347,7 +346,7 @@ module sag_frer_recover
     s3_lost_bits_r <= ~history_in & s2_fill_mask_r
         & s2_history_mask_r & ~(s2_history_mask_r >> fwd_shift);
     s3_fill_sum_r <= {1'b0, s2_read_state_r.fill} + {1'b0, s2_fwd_diff_r[HIST_LEN_W-1:0]};
-    s3_latent_value_r <= s2_latent_low_r + s2_latent_high_r;
+    s3_latent_value_r <= s2_latent_value_r;
     s3_recover_r <= s2_recover_r;
     s3_generate_r <= s2_generate_r;
     s3_remaining_zero_r <= s2_remaining_zero_r;
@@ -489,16 +488,16 @@ module sag_frer_recover
       answer.pass   = 1'b1;
       answer.edit   = 1'b1;
       answer.seq    = s3_read_state_r.gen_seq;
-      answer.split  = s3_cfg_r.split_mask & PORT_MASK;
-      answer.rtag   = s3_cfg_r.tag_mask & PORT_MASK;
+      answer.split  = s3_cfg_r.split_mask;
+      answer.rtag   = s3_cfg_r.tag_mask;
       answer.reason = RSN_GENERATED;
     end
     if (recovered) begin
       answer.pass   = 1'b1;
       answer.edit   = 1'b1;
       answer.seq    = s3_op_r.seq;
-      answer.split  = s3_cfg_r.split_mask & PORT_MASK;
-      answer.rtag   = s3_cfg_r.tag_mask & PORT_MASK;
+      answer.split  = s3_cfg_r.split_mask;
+      answer.rtag   = s3_cfg_r.tag_mask;
       answer.reason = RSN_PASSED;
     end
     if (tagless) begin
@@ -525,8 +524,7 @@ module sag_frer_recover
   always_ff @(posedge i_clk) begin
     s4_op_r            <= s3_op_r;
     s4_cfg_r           <= s3_cfg_r;
-    s4_read_cfg_r      <= s3_read_cfg_r;
-    s4_read_state_r    <= s3_read_state_r;
+    s4_base_diff_r     <= s3_read_state_r.base_diff;
     s4_read_counters_r <= s3_read_counters_r;
     s4_state_r         <= state_next;
     s4_step_r          <= step;
@@ -551,17 +549,14 @@ module sag_frer_recover
   end
 
   always_ff @(posedge i_clk) begin
-    s5_op_r            <= s4_op_r;
-    s5_cfg_r           <= s4_cfg_r;
-    s5_read_cfg_r      <= s4_read_cfg_r;
-    s5_read_state_r    <= s4_read_state_r;
-    s5_read_counters_r <= s4_read_counters_r;
-    s5_state_r         <= s4_state_r;
-    s5_counters_r      <= s4_clear_r ? '0 : counter_sum;
-    s5_test_run_r      <= s4_test_run_r;
-    s5_latent_diff_r   <= s4_read_state_r.base_diff - s4_latent_value_r;
-    s5_latent_neg_r    <= s4_latent_value_r - s4_read_state_r.base_diff;
-    s5_answer_r        <= s4_answer_r;
+    s5_op_r          <= s4_op_r;
+    s5_cfg_r         <= s4_cfg_r;
+    s5_state_r       <= s4_state_r;
+    s5_counters_r    <= s4_clear_r ? '0 : counter_sum;
+    s5_test_run_r    <= s4_test_run_r;
+    s5_latent_diff_r <= s4_base_diff_r - s4_latent_value_r;
+    s5_latent_neg_r  <= s4_latent_value_r - s4_base_diff_r;
+    s5_answer_r      <= s4_answer_r;
   end
 
   // Test the magnitude of BASE_DIFF - V, where the magnitude of -2^31 is 2^31
@@ -587,9 +582,6 @@ module sag_frer_recover
     o_state              <= s5_state_r;
     o_state.latent_error <= s5_state_r.latent_error || latent_fail;
     o_counters           <= s5_counters_r;
-    o_read_cfg           <= s5_read_cfg_r;
-    o_read_state         <= s5_read_state_r;
-    o_read_counters      <= s5_read_counters_r;
   end
 
 `ifndef SYNTHESIS
@@ -619,8 +611,11 @@ module sag_frer_recover
 
   // An unconfigured frame changes nothing
   a_unconf_no_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_answer.unconf |-> o_state == o_read_state && o_counters == o_read_counters);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_answer.unconf |-> o_state == $past(
+      i_state, DATAPATH_LAG
+  ) && o_counters == $past(
+      i_counters, DATAPATH_LAG
+  ));
 
   // Only a visit of a recovering stream tests for latent errors
   a_latent_visit :
@@ -637,13 +632,20 @@ module sag_frer_recover
   // Only a write-configuration command changes the configuration
   a_cfg_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !(o_op.kind == OPK_CMD && o_op.cmd == CMD_WRITE_CFG) |-> o_cfg == o_read_cfg);
+    o_valid && !(o_op.kind == OPK_CMD && o_op.cmd == CMD_WRITE_CFG)
+      |-> o_cfg == $past(
+      i_cfg, DATAPATH_LAG
+  ));
 
-  // A read command writes back what it read
+  // A read command writes back what it read, which is also its answer
   a_read_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && o_op.kind == OPK_CMD && o_op.cmd == CMD_READ |-> o_state == o_read_state
-      && o_counters == o_read_counters);
+    o_valid && o_op.kind == OPK_CMD && o_op.cmd == CMD_READ
+      |-> o_state == $past(
+      i_state, DATAPATH_LAG
+  ) && o_counters == $past(
+      i_counters, DATAPATH_LAG
+  ));
 
   // A passed frame of a recovering stream carries its own number
   a_pass_seq :

@@ -93,9 +93,6 @@ module tb_frer_recover;
   frer_state_t    wide_state;
   frer_counters_t wide_counters;
   frer_answer_t   wide_answer;
-  frer_cfg_t      wide_read_cfg;
-  frer_state_t    wide_read_state;
-  frer_counters_t wide_read_counters;
 
   // Outputs at PORTS 2
   logic           narrow_valid;
@@ -104,9 +101,6 @@ module tb_frer_recover;
   frer_state_t    narrow_state;
   frer_counters_t narrow_counters;
   frer_answer_t   narrow_answer;
-  frer_cfg_t      narrow_read_cfg;
-  frer_state_t    narrow_read_state;
-  frer_counters_t narrow_read_counters;
 
   // Outputs of the instance under test
   logic           seen_valid;
@@ -115,9 +109,6 @@ module tb_frer_recover;
   frer_state_t    seen_state;
   frer_counters_t seen_counters;
   frer_answer_t   seen_answer;
-  frer_cfg_t      seen_read_cfg;
-  frer_state_t    seen_read_state;
-  frer_counters_t seen_read_counters;
 
   // Drive both instances with the same data and give valid to the one under test only. This
   // keeps an illegal PORTS 8 configuration away from the PORTS 2 instance's checks.
@@ -140,10 +131,7 @@ module tb_frer_recover;
       .o_cfg          (wide_cfg),
       .o_state        (wide_state),
       .o_counters     (wide_counters),
-      .o_answer       (wide_answer),
-      .o_read_cfg     (wide_read_cfg),
-      .o_read_state   (wide_read_state),
-      .o_read_counters(wide_read_counters)
+      .o_answer       (wide_answer)
   );
 
   sag_frer_recover #(
@@ -162,10 +150,7 @@ module tb_frer_recover;
       .o_cfg          (narrow_cfg),
       .o_state        (narrow_state),
       .o_counters     (narrow_counters),
-      .o_answer       (narrow_answer),
-      .o_read_cfg     (narrow_read_cfg),
-      .o_read_state   (narrow_read_state),
-      .o_read_counters(narrow_read_counters)
+      .o_answer       (narrow_answer)
   );
 
   assign seen_valid = narrow ? narrow_valid : wide_valid;
@@ -174,9 +159,6 @@ module tb_frer_recover;
   assign seen_state = narrow ? narrow_state : wide_state;
   assign seen_counters = narrow ? narrow_counters : wide_counters;
   assign seen_answer = narrow ? narrow_answer : wide_answer;
-  assign seen_read_cfg = narrow ? narrow_read_cfg : wide_read_cfg;
-  assign seen_read_state = narrow ? narrow_read_state : wide_read_state;
-  assign seen_read_counters = narrow ? narrow_read_counters : wide_read_counters;
 
   initial clk = 1'b0;
   always #(CLOCK_PERIOD / 2) clk = !clk;
@@ -992,9 +974,12 @@ module tb_frer_recover;
     diffs = {diffs, cfg_diffs("o_cfg", f.exp_cfg, seen_cfg)};
     diffs = {diffs, state_diffs("o_state", f.exp_state, seen_state)};
     diffs = {diffs, counter_diffs("o_counters", f.exp_counters, seen_counters)};
-    diffs = {diffs, cfg_diffs("o_read_cfg", f.cfg, seen_read_cfg)};
-    diffs = {diffs, state_diffs("o_read_state", f.state, seen_read_state)};
-    diffs = {diffs, counter_diffs("o_read_counters", f.counters, seen_read_counters)};
+    // Check that a read command writes back the words it read, since they are its answer
+    if (f.op.kind == OPK_CMD && f.op.cmd == CMD_READ) begin
+      diffs = {diffs, cfg_diffs("read o_cfg", f.cfg, seen_cfg)};
+      diffs = {diffs, state_diffs("read o_state", f.state, seen_state)};
+      diffs = {diffs, counter_diffs("read o_counters", f.counters, seen_counters)};
+    end
     if (diffs != "") fail_now({"mismatch on ", describe(f), diffs});
 
     store_cfg[f.handle] = seen_cfg;
