@@ -2077,6 +2077,11 @@ nothing else and writes its code to ``APB_ERR``.
      - RO
      - 0x0
      - [7:0] handle of the last failed latent error test
+   * - 0x028
+     - ``SIZES``
+     - RO
+     - 0x2001_0008
+     - [7:0] ``PORTS``, [23:8] ``STREAMS``, [31:24] ``HISTORY_MAX``
    * - 0x040 to 0x04C
      - ``CFG0`` to ``CFG3``
      - RW
@@ -2087,6 +2092,13 @@ nothing else and writes its code to ``APB_ERR``.
      - RO
      - 0x0
      - read-back words of the read command
+
+``SIZES`` gives the sizes that the unit was built with, so that software can
+choose handles below ``STREAMS``, a path count from 2 to ``PORTS`` and a
+history up to ``HISTORY_MAX``. Its reset value is that of the full size (it is
+0x2000_1002 at 2 ports and 16 streams), and it never changes. A write to it
+with all four strobes is refused with ``ADDR``, a write with fewer strobes with
+``STRB``, and neither changes it.
 
 The staging words and ``CMD`` keep only their defined fields, and the other
 bits read as zero. Reserved state bits read as zero in ``RB4``. When several
