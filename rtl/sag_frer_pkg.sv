@@ -172,6 +172,7 @@ package sag_frer_pkg;
   localparam logic [11:0] FA_IRQ_ENABLE = 12'h01C;
   localparam logic [11:0] FA_UNCONF_COUNT = 12'h020;
   localparam logic [11:0] FA_LATENT_STREAM = 12'h024;
+  localparam logic [11:0] FA_SIZES = 12'h028;
   localparam logic [11:0] FA_CFG = 12'h040;
   localparam logic [11:0] FA_RB = 12'h080;
 

@@ -62,6 +62,7 @@ module sag_frer_regs
   localparam logic [WORD_W-1:0] W_IRQ_ENABLE = FA_IRQ_ENABLE[11:2];
   localparam logic [WORD_W-1:0] W_UNCONF_COUNT = FA_UNCONF_COUNT[11:2];
   localparam logic [WORD_W-1:0] W_LATENT_STREAM = FA_LATENT_STREAM[11:2];
+  localparam logic [WORD_W-1:0] W_SIZES = FA_SIZES[11:2];
   localparam logic [WORD_W-1:0] W_CFG = FA_CFG[11:2];
   localparam logic [WORD_W-1:0] W_RB = FA_RB[11:2];
   localparam logic [WORD_W-1:0] W_RB_LAST = W_RB + WORD_W'(RB_WORDS - 1);
@@ -69,6 +70,9 @@ module sag_frer_regs
   // Pad the read-back table to a power of two, so every index reads a defined word
   localparam int unsigned RB_INDEX_W = $clog2(RB_WORDS);
   localparam int unsigned RB_SPAN = 2 ** RB_INDEX_W;
+
+  // Sizes of this build
+  localparam logic [31:0] SIZES_VALUE = {8'(HISTORY_MAX), 16'(STREAMS), 8'(PORTS)};
 
   // Present ports
   localparam logic [7:0] PORT_MASK = 8'((16'd1 << PORTS) - 16'd1);
@@ -193,6 +197,10 @@ module sag_frer_regs
         W_LATENT_STREAM: begin
           reg_ro    = 1'b1;
           reg_rdata = 32'(latent_stream_r);
+        end
+        W_SIZES: begin
+          reg_ro    = 1'b1;
+          reg_rdata = SIZES_VALUE;
         end
         default: reg_hit = 1'b0;
       endcase

@@ -27,6 +27,7 @@ module tb_frer_regs_harness
   localparam logic [11:0] A_IRQ_ENABLE = 12'h01C;
   localparam logic [11:0] A_UNCONF = 12'h020;
   localparam logic [11:0] A_LATENT = 12'h024;
+  localparam logic [11:0] A_SIZES = 12'h028;
   localparam logic [11:0] A_CFG0 = 12'h040;
   localparam logic [11:0] A_RB0 = 12'h080;
   localparam logic [3:0] E_NONE = 4'd0;
@@ -36,6 +37,7 @@ module tb_frer_regs_harness
   localparam logic [3:0] E_STRB = 4'd4;
   localparam logic [3:0] E_ADDR = 4'd5;
   localparam logic [7:0] PORT_MASK = 8'((16'd1 << PORTS) - 16'd1);
+  localparam logic [31:0] SIZES = {8'd32, 16'(STREAMS), 8'(PORTS)};
 
   typedef enum int {
     K_NONE,
@@ -197,7 +199,7 @@ module tb_frer_regs_harness
     if (w >= 'h10 && w <= 'h13) return K_RW;
     if (w >= 'h20 && w <= 'h30) return K_RO;
     case (w)
-      'h0, 'h2, 'h5, 'h8, 'h9: return K_RO;
+      'h0, 'h2, 'h5, 'h8, 'h9, 'hA: return K_RO;
       'h1, 'h3, 'h4, 'h7: return K_RW;
       'h6: return K_W1C;
       default: return K_NONE;
@@ -276,6 +278,7 @@ module tb_frer_regs_harness
       'h7: return 32'(irq_en_m);
       'h8: return unconf_m;
       'h9: return 32'(latent_m);
+      'hA: return SIZES;
       default: return 32'h0;
     endcase
   endfunction
@@ -807,6 +810,7 @@ module tb_frer_regs_harness
     rd(A_IRQ_ENABLE, 32'h0);
     rd(A_UNCONF, 32'h0);
     rd(A_LATENT, 32'h0);
+    rd(A_SIZES, SIZES);
     for (int k = 0; k < 4; k++) rd(A_CFG0 + 12'(4 * k), 32'h0);
     for (int k = 0; k < 17; k++) rd(A_RB0 + 12'(4 * k), 32'h0);
     if (tick_cycles !== TICK_RESET || tick_en !== 1'b1) fail("tick outputs not at reset values");
@@ -844,7 +848,7 @@ module tb_frer_regs_harness
     logic [31:0] data;
     logic [ 3:0] strb;
     int          unmapped [                                                        $];
-    logic [11:0] read_only[    ] = '{A_ID, A_STATUS, A_APB_ERR, A_UNCONF, A_LATENT};
+    logic [11:0] read_only[    ] = '{A_ID, A_STATUS, A_APB_ERR, A_UNCONF, A_LATENT, A_SIZES};
     logic [11:0] writable [] = '{A_CTRL, A_TICK, A_CMD, A_IRQ_STATUS, A_IRQ_ENABLE};
     start_walk_done();
 
@@ -879,8 +883,17 @@ module tb_frer_regs_harness
     rd(A_ID, ID_RESET);
     rd(A_UNCONF, 32'h0);
 
+    // Check that SIZES refuses every write, by strobe or by address, and keeps its value
+    for (int n = 0; n < 8; n++) begin
+      do strb = 4'($urandom); while (strb == 4'hf);
+      expect_access(1'b1, A_SIZES, $urandom, strb, E_STRB);
+      expect_access(1'b1, A_SIZES, $urandom, 4'hf, E_ADDR);
+      rd(A_SIZES, SIZES);
+    end
+    rd(A_APB_ERR, 32'(E_ADDR));
+
     // Unmapped addresses refuse reads and writes and read zero
-    for (int w = 'hA; w < 'h10; w++) unmapped.push_back(w);
+    for (int w = 'hB; w < 'h10; w++) unmapped.push_back(w);
     for (int w = 'h14; w < 'h20; w++) unmapped.push_back(w);
     unmapped.push_back('h31);
     unmapped.push_back('h3FF);
