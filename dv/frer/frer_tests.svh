@@ -1039,9 +1039,9 @@
       apb_write(FA_STATUS, 0, "STATUS");
       apb_write(FA_UNCONF_COUNT, 0, "UNCONF_COUNT");
       apb_write(FA_RB, 0, "RB0");
-      apb_write(12'h028, 0, "unmapped 0x028");
+      apb_write(12'h02c, 0, "unmapped 0x02c");
       apb_write(12'h050, 0, "unmapped 0x050");
-      apb_read(12'h028, data, "unmapped 0x028");
+      apb_read(12'h02c, data, "unmapped 0x02c");
       apb_read(12'h0c4, data, "unmapped 0x0c4");
       apb_read(12'hffc, data, "unmapped 0xffc");
       apb_access(0, FA_APB_ERR, 0, data, err, waits);

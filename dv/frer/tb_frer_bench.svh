@@ -201,7 +201,7 @@
       mapped = 1;
       writable = 0;
       case (addr)
-        FA_ID, FA_STATUS, FA_APB_ERR, FA_UNCONF_COUNT, FA_LATENT_STREAM: writable = 0;
+        FA_ID, FA_STATUS, FA_APB_ERR, FA_UNCONF_COUNT, FA_LATENT_STREAM, FA_SIZES: writable = 0;
         FA_CTRL, FA_TICK_CYCLES, FA_CMD, FA_IRQ_STATUS, FA_IRQ_ENABLE: writable = 1;
         default: begin
           if (addr >= FA_CFG && addr < FA_CFG + 4 * CFG_WORDS && addr[1:0] == 0) writable = 1;
