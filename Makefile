@@ -15,7 +15,7 @@ include tools/tools.mk
 SEEDS ?= 50
 
 .PHONY: all lint test regress elab coverage formal mutants model synth io-paths equiv
-.PHONY: pnr pnr-netlist pnr-layout pnr-report pnr-equiv clean
+.PHONY: pnr pnr-frer pnr-netlist pnr-layout pnr-report pnr-equiv clean
 
 all: lint test elab
 
@@ -87,27 +87,32 @@ io-paths: synth
 equiv:
 	$(EQUIV) --out $(BUILD)/equiv
 
-# Synthesize, test the netlist, lay it out and check the layout
-PNR_BUILD = $(BUILD)/pnr
-PNR_NETLIST = $(PNR_BUILD)/synth/sag_top.v
-PNR_ROUTED = $(PNR_BUILD)/layout/results/asap7/sag_top/base/6_final.v
+# Synthesize, test the netlist, lay it out and check the layout of TOP
+TOP ?= sag_top
+PNR_FILES = $(if $(filter sag_frer_top,$(TOP)),$(FRER_F),$(RTL_F))
+PNR_BUILD = $(BUILD)/$(if $(filter sag_frer_top,$(TOP)),pnr_frer,pnr)
+PNR_NETLIST = $(PNR_BUILD)/synth/$(TOP).v
+PNR_ROUTED = $(PNR_BUILD)/layout/results/asap7/$(TOP)/base/6_final.v
 
 pnr: pnr-report pnr-equiv
 
+pnr-frer:
+	$(MAKE) pnr TOP=sag_frer_top
+
 pnr-netlist:
-	$(SYNTH) $(PNR_BUILD)/synth
-	BUILD=$(PNR_BUILD)/gate NETLIST=$(PNR_NETLIST) GATE_RUN=$(GATE_RUN) bash dv/run_gate.sh
+	$(SYNTH) $(PNR_BUILD)/synth $(TOP) $(PNR_FILES)
+	BUILD=$(PNR_BUILD)/gate TOP=$(TOP) NETLIST=$(PNR_NETLIST) GATE_RUN=$(GATE_RUN) bash dv/run_gate.sh
 
 pnr-layout: pnr-netlist
-	$(PNR) $(PNR_NETLIST) $(PNR_BUILD)/layout
+	$(PNR) $(PNR_NETLIST) $(PNR_BUILD)/layout $(TOP)
 
 pnr-report: pnr-layout
-	python3 pnr/report.py $(PNR_BUILD)/layout/reports/asap7/sag_top/base $(PNR_BUILD)/layout/logs/asap7/sag_top/base
+	python3 pnr/report.py $(PNR_BUILD)/layout/reports/asap7/$(TOP)/base $(PNR_BUILD)/layout/logs/asap7/$(TOP)/base
 
 # Prove the routed netlist equal to the RTL, led by the stages of its synthesis
 pnr-equiv: pnr-layout
 	@if [ -z "$(EQUIV)" ]; then echo "pnr: no equivalence check is set (EQUIV)"; exit 1; fi
-	$(EQUIV) --out $(PNR_BUILD)/equiv --netlist $(PNR_ROUTED) --top sag_top --hints $(PNR_BUILD)/synth/stages
+	$(EQUIV) --out $(PNR_BUILD)/equiv --netlist $(PNR_ROUTED) --top $(TOP) --hints $(PNR_BUILD)/synth/stages
 
 clean:
 	rm -rf $(BUILD)

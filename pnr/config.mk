@@ -1,14 +1,19 @@
-# Layout of sag_top on ASAP7
+# Layout of sag_top or sag_frer_top on ASAP7
 
-export DESIGN_NAME = sag_top
-export DESIGN_NICKNAME = sag_top
+PNR_TOP ?= sag_top
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 export PLATFORM = asap7
 
-export SDC_FILE = $(PNR_DIR)/sag_top.sdc
+export SDC_FILE = $(PNR_DIR)/$(PNR_TOP).sdc
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 
 # Add the RAM macros of the netlist
+ifeq ($(PNR_TOP),sag_frer_top)
+MACROS = fakeram_256x128 fakeram7_256x256
+else
 MACROS = fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256
+endif
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

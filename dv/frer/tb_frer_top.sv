@@ -57,10 +57,15 @@ module tb_frer_top #(
   logic [PORTS-1:0][      PORTS-1:0] rsp_rtag;
   logic [PORTS-1:0][            2:0] rsp_reason;
 
-  sag_frer_top #(
+  // Leave out the parameters for a netlist, which has none
+  sag_frer_top
+`ifndef GATE_NETLIST
+  #(
       .PORTS  (PORTS),
       .STREAMS(STREAMS)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_psel       (psel),
@@ -184,6 +189,8 @@ module tb_frer_top #(
 
   frer_suite suite;
 
+  `include "frer_reset_tests.svh"
+
   // Pick the test by name and report
   initial begin
     bit found;
@@ -200,6 +207,7 @@ module tb_frer_top #(
     apply_reset();
     found = 0;
     suite.dispatch(test_name, found);
+    if (!found) reset_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     suite.final_checks();
