@@ -2184,26 +2184,27 @@ Budgets
    * - initialisation walk
      - channels ready at most 300 cycles after reset
 
+
 gPTP core interface specification
 =================================
 
-``sag_ptp_top`` is the local PTP clock of the switch, with the time-stamping
-of gPTP event messages on every port and a hardware servo that keeps the
-clock on the grandmaster's time. It follows IEEE 802.1AS-2020 for a
-time-aware bridge in two-step mode. The protocol itself runs in software: best
-master selection, message formats, peer delay and rate ratio, and Follow_Up
-parsing. The core gives software exact timestamps, a clock that can be set,
-stepped and tuned in steps of 2^-32 ns per cycle, and a servo loop that runs
-on every Sync without software timing in the loop.
+``sag_ptp_top`` is the local PTP clock of the switch, with the time-stamping of
+gPTP event messages on every port and a hardware servo that keeps the clock on
+the grandmaster's time. It follows IEEE 802.1AS-2020 for a time-aware bridge in
+two-step mode. The protocol itself runs in software: best master selection,
+message formats, peer delay and rate ratio, and Follow_Up parsing. The core
+gives software exact timestamps, a clock that can be set, stepped and tuned in
+steps of 2^-32 ns per cycle, and a servo loop that runs on every Sync without
+software timing in the loop.
 
-The MAC of each port marks the start-of-frame delimiter (SFD) of every frame
-it receives or sends with a pulse, and the frame parser reports every frame in
+The MAC of each port marks the start-of-frame delimiter (SFD) of every frame it
+receives or sends with a pulse, and the frame parser reports every frame in
 order. The core captures the time of every SFD, pairs each capture with its
 frame's report, and keeps a record of every event message (Sync, Pdelay_Req,
-Pdelay_Resp) in a FIFO that software reads. The time output has the form of
-the time inputs of ``sag_top`` (``i_ptp_sec``, ``i_ptp_ns``, ``i_ptp_valid``),
-so the two blocks can be connected directly, but neither depends on the other.
-The core's package is ``sag_ptp_pkg``, its file list ``rtl/sag_ptp.f`` and its
+Pdelay_Resp) in a FIFO that software reads. The time output has the form of the
+time inputs of ``sag_top`` (``i_ptp_sec``, ``i_ptp_ns``, ``i_ptp_valid``), so
+the two blocks can be connected directly, but neither depends on the other. The
+core's package is ``sag_ptp_pkg``, its file list ``rtl/sag_ptp.f`` and its
 register header ``sw/sag_ptp_regs.h``.
 
 Units
@@ -2255,83 +2256,117 @@ Name               Value                  Meaning
 ``CLAMP_FACTOR``   2,147,484              500 ppm in units of 2^-32, rounded up
 =================  =====================  =====================================
 
-The record sources are numbered ``2 * port + direction``, with direction 0
-for receive and 1 for transmit. The reduced size for proofs and layout is
-``PORTS`` 2, ``FIFO_DEPTH`` 16 and ``SYNC_SLOTS`` 2.
+The record sources are numbered ``2 * port + direction``, with direction 0 for
+receive and 1 for transmit. The reduced size for proofs and layout is ``PORTS``
+2, ``FIFO_DEPTH`` 16 and ``SYNC_SLOTS`` 2.
 
 Clock domains and reset
 -----------------------
 
-The core clock ``i_clk`` (533.33 MHz) runs everything but the event flops.
-Each port has a receive clock ``i_rx_clk[p]`` and a transmit clock
-``i_tx_clk[p]`` (125 MHz, each from its own oscillator) that run only the
-event count and the reset flag of that port and direction. Each of the three
-kinds of domain has its own synchronous active-low reset: ``i_rst_n`` for the
-core, ``i_rx_rst_n[p]`` and ``i_tx_rst_n[p]`` for the MAC domains. No
-multi-bit value but the Gray event count crosses a domain, and it crosses
-only through ``sag_sync``.
+The core clock ``i_clk`` (533.33 MHz) runs everything but the event flops. Each
+port has a receive clock ``i_rx_clk[p]`` and a transmit clock ``i_tx_clk[p]``
+(125 MHz, each from its own oscillator) that run only the event count and the
+reset flag of that port and direction. Each of the three kinds of domain has
+its own synchronous active-low reset: ``i_rst_n`` for the core,
+``i_rx_rst_n[p]`` and ``i_tx_rst_n[p]`` for the MAC domains. No multi-bit value
+but the Gray event count crosses a domain, and it crosses only through
+``sag_sync``.
 
 The core reset clears the time to zero (seconds, nanoseconds and fraction),
 makes the time invalid, clears the step count, turns the servo off with a zero
 integral and adjustment, empties the FIFO and the Sync table, clears every
 counter, and returns every register to its reset value. While ``i_rst_n`` is
-low, ``o_pready`` and every report ready are low, so APB transfers and
-reports wait, and ``o_pps`` and ``o_ptp_valid`` are low. The APB slave accepts
-a transfer in the first cycle after ``i_rst_n`` rises. A core reset loses
-every record in the FIFO and every capture and report in flight, so each
-source's first report after it is counted as a report without capture if its
-capture was made before the reset ends.
+low, ``o_pready`` and every report ready are low, so APB transfers and reports
+wait, and ``o_pps`` and ``o_ptp_valid`` are low. The APB slave accepts a
+transfer in the first cycle after ``i_rst_n`` rises. A core reset loses every
+record in the FIFO and every capture and report in flight, so each source's
+first report after it is counted as a report without capture if its capture was
+made before the reset ends.
 
 A MAC-domain reset clears only the Gray count and the event flop of its port
-and direction. Its count returns to zero, so the MAC's numbering restarts
-with it. The core sees the reset flag, flushes that source's waiting captures
-and reports, and loses only the records of the frames whose SFD or report
-falls between the last event before the reset and the end of its quiet
-window. No other source and no register is touched, and no time is ever
-paired with another frame.
+and direction. Its count returns to zero, so the MAC's numbering restarts with
+it. The core sees the reset flag, flushes that source's waiting captures and
+reports, and loses only the records of the frames whose SFD or report falls
+between the last event before the reset and the end of its quiet window. No
+other source and no register is touched, and no time is ever paired with
+another frame.
 
 Ports
 -----
 
 ``[P]`` marks one element per port. Every output is driven by a flop.
 
-==================================================  =========================  ==============================
-Port                                                Direction and width        Meaning
-==================================================  =========================  ==============================
-``i_clk``, ``i_rst_n``                              in, 1                      core clock and reset
-``i_rx_clk[P]``, ``i_rx_rst_n[P]``                  in, 1                      receive MAC clock and reset
-``i_tx_clk[P]``, ``i_tx_rst_n[P]``                  in, 1                      transmit MAC clock and reset
-``i_rx_sfd[P]``                                     in, 1, receive domain      one-cycle pulse per received
-                                                                               SFD
-``i_tx_sfd[P]``                                     in, 1, transmit domain     one-cycle pulse per sent SFD
-``i_psel``, ``i_penable``, ``i_pwrite``             in, 1                      APB4 control
-``i_paddr``                                         in, 12                     byte address, bits [1:0]
-                                                                               ignored
-``i_pwdata``, ``o_prdata``                          in and out, 32             APB4 data
-``i_pstrb``                                         in, 4                      write strobes, a write needs
-                                                                               ``4'hf``
-``i_pprot``                                         in, 3                      ignored
-``o_pready``, ``o_pslverr``                         out, 1                     APB4 response
-``o_irq``                                           out, 1                     interrupt, high while
-                                                                               ``IRQ_STATUS & IRQ_ENABLE`` is
-                                                                               not zero
-``i_rx_report_valid[P]``, ``o_rx_report_ready[P]``  in and out, 1              receive report handshake, core
-                                                                               domain
-``i_rx_report[P]``                                  in, 33 (``ptp_report_t``)  receive frame report
-``i_tx_report_valid[P]``, ``o_tx_report_ready[P]``  in and out, 1              transmit report handshake,
-                                                                               core domain
-``i_tx_report[P]``                                  in, 33 (``ptp_report_t``)  transmit frame report
-``o_ptp_sec``                                       out, 48                    seconds of the time
-``o_ptp_ns``                                        out, 32                    nanoseconds, 0 to 999,999,999,
-                                                                               bits [31:30] always zero
-``o_ptp_valid``                                     out, 1                     time is valid
-``o_pps``                                           out, 1                     pulse per second
-==================================================  =========================  ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction and width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in, 1
+     - core clock and reset
+   * - ``i_rx_clk[P]``, ``i_rx_rst_n[P]``
+     - in, 1
+     - receive MAC clock and reset
+   * - ``i_tx_clk[P]``, ``i_tx_rst_n[P]``
+     - in, 1
+     - transmit MAC clock and reset
+   * - ``i_rx_sfd[P]``
+     - in, 1, receive domain
+     - one-cycle pulse per received SFD
+   * - ``i_tx_sfd[P]``
+     - in, 1, transmit domain
+     - one-cycle pulse per sent SFD
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in, 1
+     - APB4 control
+   * - ``i_paddr``
+     - in, 12
+     - byte address, bits [1:0] ignored
+   * - ``i_pwdata``, ``o_prdata``
+     - in and out, 32
+     - APB4 data
+   * - ``i_pstrb``
+     - in, 4
+     - write strobes, a write needs ``4'hf``
+   * - ``i_pprot``
+     - in, 3
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out, 1
+     - APB4 response
+   * - ``o_irq``
+     - out, 1
+     - interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+   * - ``i_rx_report_valid[P]``, ``o_rx_report_ready[P]``
+     - in and out, 1
+     - receive report handshake, core domain
+   * - ``i_rx_report[P]``
+     - in, 33 (``ptp_report_t``)
+     - receive frame report
+   * - ``i_tx_report_valid[P]``, ``o_tx_report_ready[P]``
+     - in and out, 1
+     - transmit report handshake, core domain
+   * - ``i_tx_report[P]``
+     - in, 33 (``ptp_report_t``)
+     - transmit frame report
+   * - ``o_ptp_sec``
+     - out, 48
+     - seconds of the time
+   * - ``o_ptp_ns``
+     - out, 32
+     - nanoseconds, 0 to 999,999,999, bits [31:30] always zero
+   * - ``o_ptp_valid``
+     - out, 1
+     - time is valid
+   * - ``o_pps``
+     - out, 1
+     - pulse per second
 
 The report fields, from bit 0 up, are ``seq_id`` (16), ``domain`` (8),
-``msg_type`` (4), ``is_event`` (1) and ``event_num`` (4). ``is_event`` is 1
-for a gPTP event message, that is EtherType 0x88F7 with messageType 0 (Sync),
-2 (Pdelay_Req) or 3 (Pdelay_Resp), and the parser decides it. Other fields are
+``msg_type`` (4), ``is_event`` (1) and ``event_num`` (4). ``is_event`` is 1 for
+a gPTP event message, that is EtherType 0x88F7 with messageType 0 (Sync), 2
+(Pdelay_Req) or 3 (Pdelay_Resp), and the parser decides it. Other fields are
 ignored when ``is_event`` is 0.
 
 Internal interfaces
@@ -2414,25 +2449,28 @@ Signal              Width                Meaning
                                          written with ``SAMPLE_SEQ``
 ==================  ===================  ======================================
 
-Servo to registers
+.. list-table:: Servo to registers
+   :header-rows: 1
 
-===================================  =====================  ============================
-Signal                               Width                  Meaning
-===================================  =====================  ============================
-``o_busy``                           1                      high from cycle X + 1 to X +
-                                                            ``SERVO_LAG`` after a sample
-                                                            in cycle X
-``o_locked``, ``o_holdover``         1 each                 ``STATUS.LOCKED`` and
-                                                            ``STATUS.HOLDOVER``
-``o_miss_count``, ``o_stale_count``  16 each                samples without a Sync time,
-                                                            samples with a stale one
-``o_last_offset``                    32, signed             ``LAST_OFFSET``
-``o_event``                          ``ptp_servo_event_t``  one-cycle pulses ``step``,
-                                                            ``lock_gained``,
-                                                            ``lock_lost``, ``holdover``,
-                                                            ``invalid`` and ``drop`` for
-                                                            ``IRQ_STATUS``
-===================================  =====================  ============================
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_busy``
+     - 1
+     - high from cycle X + 1 to X + ``SERVO_LAG`` after a sample in cycle X
+   * - ``o_locked``, ``o_holdover``
+     - 1 each
+     - ``STATUS.LOCKED`` and ``STATUS.HOLDOVER``
+   * - ``o_miss_count``, ``o_stale_count``
+     - 16 each
+     - samples without a Sync time, samples with a stale one
+   * - ``o_last_offset``
+     - 32, signed
+     - ``LAST_OFFSET``
+   * - ``o_event``
+     - ``ptp_servo_event_t``
+     - one-cycle pulses ``step``, ``lock_gained``, ``lock_lost``,
+       ``holdover``, ``invalid`` and ``drop`` for ``IRQ_STATUS``
 
 Event synchronizer to time-stamp unit, per source
 
@@ -2447,48 +2485,60 @@ Signal           Width  Meaning
                         the reloaded copy
 ===============  =====  =====================================================
 
-Clock and registers to time-stamp unit, per source
+.. list-table:: Clock and registers to time-stamp unit, per source
+   :header-rows: 1
 
-=====================================  =================  ==============================
-Signal                                 Width              Meaning
-=====================================  =================  ==============================
-``i_time``, ``i_step_count``           ``ptp_time_t``, 8  the clock's ``o_time`` and
-                                                          ``o_step_count``
-``i_comp``                             16                 the source's ``COMP`` register
-``o_report_miss``, ``o_capture_miss``  16 each            the source's two counters of
-                                                          ``MISS``
-=====================================  =================  ==============================
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_time``, ``i_step_count``
+     - ``ptp_time_t``, 8
+     - the clock's ``o_time`` and ``o_step_count``
+   * - ``i_comp``
+     - 16
+     - the source's ``COMP`` register
+   * - ``o_report_miss``, ``o_capture_miss``
+     - 16 each
+     - the source's two counters of ``MISS``
 
-Time-stamp unit to record store, per source
+.. list-table:: Time-stamp unit to record store, per source
+   :header-rows: 1
 
-================================  ================  ==============================
-Signal                            Width             Meaning
-================================  ================  ==============================
-``o_rec_valid``, ``i_rec_ready``  1 each            record offer, taken in a cycle
-                                                    in which both are high
-``o_rec``                         ``ptp_record_t``  the record, with the step
-                                                    count of its capture
-================================  ================  ==============================
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_rec_valid``, ``i_rec_ready``
+     - 1 each
+     - record offer, taken in a cycle in which both are high
+   * - ``o_rec``
+     - ``ptp_record_t``
+     - the record, with the step count of its capture
 
-Record store to registers and servo
+.. list-table:: Record store to registers and servo
+   :header-rows: 1
 
-========================================  ===================  ==============================
-Signal                                    Width                Meaning
-========================================  ===================  ==============================
-``o_grant_valid``, ``o_grant``            1, ``ptp_record_t``  the record taken from a source
-                                                               in this cycle, whether the
-                                                               FIFO has room or not, to the
-                                                               servo's Sync table
-``o_count``                               8                    records in the FIFO
-``o_overflow_count``                      32                   ``OVERFLOW_COUNT``
-``o_pop_done``                            1                    answer to a pop, pulse in the
-                                                               cycle after ``i_pop``
-``o_pop_hit``, ``o_pop_record``           1, ``ptp_record_t``  a record was popped and its
-                                                               contents, zero when the FIFO
-                                                               was empty
-``o_record_event``, ``o_overflow_event``  1 each               a record entered the FIFO, a
-                                                               record was dropped, pulses
-========================================  ===================  ==============================
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_grant_valid``, ``o_grant``
+     - 1, ``ptp_record_t``
+     - the record taken from a source in this cycle, whether the FIFO has room
+       or not, to the servo's Sync table
+   * - ``o_count``
+     - 8
+     - records in the FIFO
+   * - ``o_overflow_count``
+     - 32
+     - ``OVERFLOW_COUNT``
+   * - ``o_pop_done``
+     - 1
+     - answer to a pop, pulse in the cycle after ``i_pop``
+   * - ``o_pop_hit``, ``o_pop_record``
+     - 1, ``ptp_record_t``
+     - a record was popped and its contents, zero when the FIFO was empty
+   * - ``o_record_event``, ``o_overflow_event``
+     - 1 each
+     - a record entered the FIFO, a record was dropped, pulses
 
 Registers to record store
 
@@ -2519,9 +2569,9 @@ rounded down:
 
     L = floor(N * 2,147,484 / 2^32)
 
-It is at most 34,359,743 (26 bits). The increment is always positive and its
-ns part is at most 16. The reset values are N = 0x1_E000_0000 (1.875 ns), A =
-0 and L = 4,026,532.
+It is at most 34,359,743 (26 bits). The increment is always positive and its ns
+part is at most 16. The reset values are N = 0x1_E000_0000 (1.875 ns), A = 0
+and L = 4,026,532.
 
 A value that reaches the clock in cycle X first shows in the time output of
 cycle X + ``CLOCK_LAG``:
@@ -2534,19 +2584,19 @@ cycle X + ``CLOCK_LAG``:
 - a new adjustment counts first in inc(X + 7), so T(X + 8) is the first time
   that contains it.
 
-A nominal write reaching the clock in cycle X counts, with its new limit,
-first in inc(X + 47), so T(X + 48) is the first time that contains it. Until
-then the old nominal and the old limit hold. The clock gets the limit without
-a wide multiply: after the write it forms ``floor(frac * 2,147,484 / 2^32)``
-by a shift-and-add over the 32 fraction bits, one bit and one 23-bit add per
-cycle, adds ``ns * 2,147,484`` over four more cycles, and loads N and L
-together. ``o_nominal_busy`` covers the whole time.
+A nominal write reaching the clock in cycle X counts, with its new limit, first
+in inc(X + 47), so T(X + 48) is the first time that contains it. Until then the
+old nominal and the old limit hold. The clock gets the limit without a wide
+multiply: after the write it forms ``floor(frac * 2,147,484 / 2^32)`` by a
+shift-and-add over the 32 fraction bits, one bit and one 23-bit add per cycle,
+adds ``ns * 2,147,484`` over four more cycles, and loads N and L together.
+``o_nominal_busy`` covers the whole time.
 
 The running update holds at most one 32-bit add in a stage. The fraction is
 added a cycle ahead of the nanoseconds and its carry is registered. The
 nanoseconds keep a second register that holds ns - 10^9, so the wrap into the
-next second is known from a sign bit a cycle before it is used, and the
-seconds use a precomputed seconds + 1. A set or step is prepared during its
+next second is known from a sign bit a cycle before it is used, and the seconds
+use a precomputed seconds + 1. A set or step is prepared during its
 ``CLOCK_LAG`` cycles and loads these registers in one cycle. These are the
 clock's own choices. Only T(n) as defined above is seen.
 
@@ -2556,19 +2606,19 @@ Sets and steps
 Software writes the staging words ``TIME_SEC_LO``, ``TIME_SEC_HI`` and
 ``TIME_NS``, then ``CLOCK_CMD``. Opcode 1 sets the time to the staged value,
 opcode 2 steps it forward and opcode 3 backward by the staged value. The
-``CLOCK_CMD`` write latches the staging words, and a command written with
-setup cycle S first shows in T(S + 9). The staged nanoseconds must be below
-10^9, and a step must have ``TIME_SEC_HI`` bit 15 clear, so a step is below
-2^47 s. A ``CLOCK_CMD`` write is refused with ``BUSY`` when its setup cycle is
-at most 9 cycles after that of the last accepted ``CLOCK_CMD`` write, that is
-while ``STATUS.CMD_BUSY`` is set and the earlier command has not shown yet. A
-second command therefore never overtakes or replaces the first.
+``CLOCK_CMD`` write latches the staging words, and a command written with setup
+cycle S first shows in T(S + 9). The staged nanoseconds must be below 10^9, and
+a step must have ``TIME_SEC_HI`` bit 15 clear, so a step is below 2^47 s. A
+``CLOCK_CMD`` write is refused with ``BUSY`` when its setup cycle is at most 9
+cycles after that of the last accepted ``CLOCK_CMD`` write, that is while
+``STATUS.CMD_BUSY`` is set and the earlier command has not shown yet. A second
+command therefore never overtakes or replaces the first.
 
 A servo step reaches the clock in its result cycle and shows ``CLOCK_LAG``
 cycles later in the same way. When a software command and a servo step reach
 the clock in the same cycle X, the software command shows in T(X + 8) and the
-servo step in T(X + 9), each counted in the step count. The clock takes at
-most one set or step per cycle, and no other meeting can happen.
+servo step in T(X + 9), each counted in the step count. The clock takes at most
+one set or step per cycle, and no other meeting can happen.
 
 Every set and step, from software or the servo, of any size including zero,
 advances the 8-bit step count (modulo 256) and makes the time valid in the
@@ -2580,11 +2630,11 @@ Pulse per second
 ~~~~~~~~~~~~~~~~
 
 ``o_pps`` rises in cycle n when T(n).sec differs from T(n - 1).sec because the
-running increment crossed the second, the time is valid in cycle n, and cycle
-n shows no set or step. It stays high for ``PPS_WIDTH`` cycles, the width
-latched when it rises. A set or step during a pulse changes neither the pulse
-nor its length, and a set or step that crosses a second gives no pulse for
-it. ``PPS_WIDTH`` is at most 2^24 - 1 cycles, so pulses never overlap.
+running increment crossed the second, the time is valid in cycle n, and cycle n
+shows no set or step. It stays high for ``PPS_WIDTH`` cycles, the width latched
+when it rises. A set or step during a pulse changes neither the pulse nor its
+length, and a set or step that crosses a second gives no pulse for it.
+``PPS_WIDTH`` is at most 2^24 - 1 cycles, so pulses never overlap.
 
 Event counts and synchronization
 --------------------------------
@@ -2592,8 +2642,8 @@ Event counts and synchronization
 Each SFD pulse advances a 4-bit Gray count in its MAC domain at the end of the
 pulse's cycle. The MAC must space the pulses of one source at least 8 MAC
 cycles apart, which a legal frame always does. Beside the count, a reset flag
-is set in every MAC cycle in which the domain's reset is low and cleared at
-the first edge with the reset high. The count and the flag cross through
+is set in every MAC cycle in which the domain's reset is low and cleared at the
+first edge with the reset high. The count and the flag cross through
 ``sag_sync`` of ``SYNC_STAGES`` flops. In the core the count takes one more
 flop than the flag, so no count bit that changed with the reset arrives before
 the flag even with one cycle of skew per bit.
@@ -2606,22 +2656,22 @@ in binary, so the first SFD after a reset is numbered 1. The capture takes
 
 Call e1 the first core edge after the MAC edge at which the count changes. The
 capture cycle begins at core edge e1 + ``SYNC_STAGES`` + 1, or one edge later
-when the first synchronizer flop misses the change. The time of the capture
-is therefore 2 to 4 cycles after the MAC edge at the defaults, and ``COMP``
+when the first synchronizer flop misses the change. The time of the capture is
+therefore 2 to 4 cycles after the MAC edge at the defaults, and ``COMP``
 removes that latency and the PHY's.
 
 A quiet window is every cycle in which the synchronized flag is set, and the
 ``QUIET_CYCLES`` cycles after it falls. A quiet window also covers the first
-``QUIET_CYCLES`` cycles after the core reset ends. In a quiet window no
-capture is made. In its first cycle the source's waiting captures are dropped
+``QUIET_CYCLES`` cycles after the core reset ends. In a quiet window no capture
+is made. In its first cycle the source's waiting captures are dropped
 uncounted, and its waiting report is dropped and counted as a report without
 capture. Every report accepted during the window is counted the same way. In
 the last cycle of the window the copy is reloaded from the synchronized count.
 
 Captures wait in a list of ``CAPTURE_SLOTS`` per source. A report comes at most
-2 µs after its SFD and SFDs are at least 672 ns apart, so at most four
-captures wait. A capture made while the list is full drops the oldest, which
-is counted as a capture without report.
+2 µs after its SFD and SFDs are at least 672 ns apart, so at most four captures
+wait. A capture made while the list is full drops the oldest, which is counted
+as a capture without report.
 
 Frame reports and pairing
 -------------------------
@@ -2629,34 +2679,35 @@ Frame reports and pairing
 The parser presents reports of each source in frame order. ``o_*_report_ready``
 is high in every cycle except while the core is in reset and while a report of
 that source waits for its capture. A report is accepted in a cycle in which
-valid and ready are both high, and is judged in that cycle against the copy
-and the captures, including a capture made in the same cycle.
+valid and ready are both high, and is judged in that cycle against the copy and
+the captures, including a capture made in the same cycle.
 
 For a report with event number e and copy c, let d = (e - c) mod 16:
 
-=================================================  ==============================
-Case                                               Action
-=================================================  ==============================
-d from 1 to 7                                      the report waits, and ready is
-                                                   low from the next cycle
-d = 0 or from 8 to 15, a capture numbered e waits  pair, and drop every older
-                                                   waiting capture, each counted
-                                                   as a capture without report
-d = 0 or from 8 to 15, no capture numbered e       no record, count a report
-                                                   without capture
-=================================================  ==============================
+.. list-table::
+   :header-rows: 1
 
-A waiting report pairs with a capture numbered e in the cycle that makes it.
-A capture with another number made while it waits is a capture without
-report, counted. If no capture comes by the end of cycle R + 256 (R being the
+   * - Case
+     - Action
+   * - d from 1 to 7
+     - the report waits, and ready is low from the next cycle
+   * - d = 0 or from 8 to 15, a capture numbered e waits
+     - pair, and drop every older waiting capture, each counted as a capture
+       without report
+   * - d = 0 or from 8 to 15, no capture numbered e
+     - no record, count a report without capture
+
+A waiting report pairs with a capture numbered e in the cycle that makes it. A
+capture with another number made while it waits is a capture without report,
+counted. If no capture comes by the end of cycle R + 256 (R being the
 acceptance cycle), the report is dropped and counted. Ready is high again in
 the cycle after the report pairs or is dropped.
 
 A pair of a report with ``is_event`` 1 makes one record. A pair of any other
-report makes nothing. A capture numbered k is older than a report numbered e when
-(e - k) mod 16 is from 1 to 7. Every waiting capture older than a report is
-dropped and counted as a capture without report when that report is paired or
-judged.
+report makes nothing. A capture numbered k is older than a report numbered e
+when (e - k) mod 16 is from 1 to 7. Every waiting capture older than a report
+is dropped and counted as a capture without report when that report is paired
+or judged.
 
 Both miss counters of a source are 16 bits, saturate at 65,535 and are cleared
 only by the core reset.
@@ -2670,10 +2721,10 @@ from its capture:
     ns' = ns - COMP, and if that is negative, ns' + 10^9 with sec - 1
 
 The fraction of the time is not captured, so the record holds the whole
-nanoseconds of the capture cycle. A record holds port, direction,
-messageType, domainNumber, sequenceId, the compensated seconds and
-nanoseconds, and the step count of the capture, which software does not see.
-``COMP`` is read in the capture cycle.
+nanoseconds of the capture cycle. A record holds port, direction, messageType,
+domainNumber, sequenceId, the compensated seconds and nanoseconds, and the step
+count of the capture, which software does not see. ``COMP`` is read in the
+capture cycle.
 
 A time-stamp unit offers its records to the record store in event order and
 holds at most one. The store takes one record per cycle, from the first
@@ -2681,48 +2732,55 @@ offering source after the last one taken (round robin, starting at source 0
 after reset). A record taken while the FIFO holds ``FIFO_DEPTH`` records is
 dropped, counted in ``OVERFLOW_COUNT`` and sets ``IRQ_STATUS.OVERFLOW``.
 Otherwise it enters the FIFO, which sets ``IRQ_STATUS.RECORD``. Records of one
-source enter in event order, and the order between sources is the arbiter's
-and not otherwise specified. Every record enters the FIFO at most 32 cycles
-after the later of its report's acceptance and its capture.
+source enter in event order, and the order between sources is the arbiter's and
+not otherwise specified. Every record enters the FIFO at most 32 cycles after
+the later of its report's acceptance and its capture.
 
-The FIFO sits in one single-port RAM of ``FIFO_DEPTH`` words of 110 bits
-behind ``sag_ram_sp``. At 64 words it maps to the platform macro
-``fakeram7_64x256``, which needs a wrapper branch for 64 words of up to 256
-bits and a simulation model in ``dv/ram_models``. At 16 words it is built of
-flops. A pop has the RAM port before a write.
+The FIFO sits in one single-port RAM of ``FIFO_DEPTH`` words of 110 bits behind
+``sag_ram_sp``. At 64 words it maps to the platform macro ``fakeram7_64x256``,
+which needs a wrapper branch for 64 words of up to 256 bits and a simulation
+model in ``dv/ram_models``. At 16 words it is built of flops. A pop has the RAM
+port before a write.
 
 Software reads a record in four words. A read of ``REC0`` pops the oldest
 record into the read words and returns its first word. ``REC1`` to ``REC3``
 return the rest of the same record and pop nothing. A ``REC0`` read has two
 wait states: its setup cycle is S, ``o_pready`` rises in S + 3, and it pops a
-record that entered the FIFO in cycle S or earlier. On an empty FIFO it
-returns zero, and ``REC1`` to ``REC3`` then read zero.
+record that entered the FIFO in cycle S or earlier. On an empty FIFO it returns
+zero, and ``REC1`` to ``REC3`` then read zero.
 
-Record words
+.. list-table:: Record words
+   :header-rows: 1
 
-========  =============================================================================================  ============================
-Word      Bits                                                                                           Field
-========  =============================================================================================  ============================
-``REC0``  [15:0] ``SEQ_ID``, [23:16] ``DOMAIN``, [27:24] ``MSG_TYPE``, [30:28] ``PORT``, [31] ``VALID``  ``VALID`` is 1 for a popped
-                                                                                                         record
-``REC1``  [31:0]                                                                                         seconds [31:0]
-``REC2``  [15:0] seconds [47:32], [16] ``TX``                                                            ``TX`` is 1 for the transmit
-                                                                                                         direction
-``REC3``  [29:0]                                                                                         nanoseconds
-========  =============================================================================================  ============================
+   * - Word
+     - Bits
+     - Field
+   * - ``REC0``
+     - [15:0] ``SEQ_ID``, [23:16] ``DOMAIN``, [27:24] ``MSG_TYPE``, [30:28]
+       ``PORT``, [31] ``VALID``
+     - ``VALID`` is 1 for a popped record
+   * - ``REC1``
+     - [31:0]
+     - seconds [31:0]
+   * - ``REC2``
+     - [15:0] seconds [47:32], [16] ``TX``
+     - ``TX`` is 1 for the transmit direction
+   * - ``REC3``
+     - [29:0]
+     - nanoseconds
 
 Sync table
 ----------
 
 The servo keeps ``SYNC_SLOTS`` slots of the slave port's Sync receive times.
 Every record that the store takes (``o_grant_valid``), whether the FIFO has
-room or not, with the port ``SLAVE.PORT``, the receive direction,
-messageType 0 and domainNumber ``SLAVE.DOMAIN`` is written into the table with
-its sequenceId, seconds, nanoseconds and step count. A valid slot with the
-same sequenceId is overwritten. Otherwise the slot at the write pointer is
-written and the pointer advances by one modulo ``SYNC_SLOTS``, so the oldest
-Sync is replaced. A slot is valid from its first write until the core reset or
-an accepted ``SLAVE`` write, which clear every slot and the pointer.
+room or not, with the port ``SLAVE.PORT``, the receive direction, messageType 0
+and domainNumber ``SLAVE.DOMAIN`` is written into the table with its
+sequenceId, seconds, nanoseconds and step count. A valid slot with the same
+sequenceId is overwritten. Otherwise the slot at the write pointer is written
+and the pointer advances by one modulo ``SYNC_SLOTS``, so the oldest Sync is
+replaced. A slot is valid from its first write until the core reset or an
+accepted ``SLAVE`` write, which clear every slot and the pointer.
 
 Servo
 -----
@@ -2732,46 +2790,47 @@ slave port the Follow_Up's preciseOriginTimestamp (``SAMPLE_SEC_LO``,
 ``SAMPLE_SEC_HI``, ``SAMPLE_NS``), its correction (``SAMPLE_CORR_NS``, a signed
 32-bit integer, and ``SAMPLE_CORR_FRAC``, its 16-bit fraction), the mean link
 delay (``SAMPLE_DELAY_NS`` and ``SAMPLE_DELAY_FRAC``), and then the Sync's
-sequenceId in ``SAMPLE_SEQ``. That last write starts the sample and latches
-the other words. The correction is ``CORR_NS + CORR_FRAC / 2^16`` ns.
+sequenceId in ``SAMPLE_SEQ``. That last write starts the sample and latches the
+other words. The correction is ``CORR_NS + CORR_FRAC / 2^16`` ns.
 
 A ``SAMPLE_SEQ`` write is refused with ``SERVO_OFF`` while the servo is off,
 with ``BUSY`` up to and including the result cycle of the previous sample, and
 with ``RANGE`` when ``SAMPLE_NS`` or ``SAMPLE_DELAY_NS`` is not below 10^9 or
 ``SAMPLE_CORR_NS`` is outside -999,999,999 to 999,999,999.
 
-A sample starts at the servo in cycle X = S + 1 and gives its result in cycle
-X + ``SERVO_LAG`` (S + 41), whatever the outcome. In cycle X it looks up the
-Sync table, seeing writes of cycles before X, and reads the clock's step
-count. If no valid slot holds the sequenceId, the sample is counted in
+A sample starts at the servo in cycle X = S + 1 and gives its result in cycle X
++ ``SERVO_LAG`` (S + 41), whatever the outcome. In cycle X it looks up the Sync
+table, seeing writes of cycles before X, and reads the clock's step count. If
+no valid slot holds the sequenceId, the sample is counted in
 ``SERVO_DROPS.MISS``. If the slot's step count differs from the clock's, it is
-counted in ``SERVO_DROPS.STALE``. Either sets ``IRQ_STATUS.DROP`` in the
-result cycle and does nothing else. The step count wraps at 256, so a Sync
-exactly 256 steps old is not recognised as stale.
+counted in ``SERVO_DROPS.STALE``. Either sets ``IRQ_STATUS.DROP`` in the result
+cycle and does nothing else. The step count wraps at 256, so a Sync exactly 256
+steps old is not recognised as stale.
 
 Offset
 ~~~~~~
 
-With t2 = (s2, n2) the Sync's time, (s1, n1) the origin, C the correction and
-D the delay in 2^-16 ns, the servo computes in 2^-16 ns
+With t2 = (s2, n2) the Sync's time, (s1, n1) the origin, C the correction and D
+the delay in 2^-16 ns, the servo computes in 2^-16 ns
 
     x = (n2 - n1) * 2^16 - C - D, and ds = (s2 - s1) mod 2^48
 
 and takes ds as a signed 48-bit number. The offset is ds * 10^9 + x / 2^16 ns,
-exact, positive when the local clock is ahead. x lies between -3 * 10^9 and
-2 * 10^9 ns, so the servo normalises the pair with at most three additions of
-±10^9 ns and no divide. ``LAST_OFFSET`` takes floor(offset) saturated to a
-signed 32-bit number in the result cycle of every sample that is not dropped.
+exact, positive when the local clock is ahead. x lies between -3 * 10^9 and 2 *
+10^9 ns, so the servo normalises the pair with at most three additions of ±10^9
+ns and no divide. ``LAST_OFFSET`` takes floor(offset) saturated to a signed
+32-bit number in the result cycle of every sample that is not dropped.
 
 Step
 ~~~~
 
 The sample steps the clock when the magnitude of the offset is at least
 ``STEP_THRESHOLD`` ns, when it is the first sample not dropped since the servo
-was enabled, or when the time is invalid in cycle X. The step is by -floor(offset) ns, given to the clock as
-its sign and magnitude (seconds and nanoseconds below 10^9), so the offset
-after it lies in [0, 1) ns. A step sets ``IRQ_STATUS.STEP``, loses lock,
-leaves the integral and the adjustment as they are, and ends the sample.
+was enabled, or when the time is invalid in cycle X. The step is by
+-floor(offset) ns, given to the clock as its sign and magnitude (seconds and
+nanoseconds below 10^9), so the offset after it lies in [0, 1) ns. A step sets
+``IRQ_STATUS.STEP``, loses lock, leaves the integral and the adjustment as they
+are, and ends the sample.
 
 PI loop
 ~~~~~~~
@@ -2788,10 +2847,10 @@ clock's limit in cycle X, the loop computes
 
     adjustment = clamp(integral - p, -L, L)
 
-The floor is an arithmetic shift toward minus infinity. The products are
-exact, below 2^56 in magnitude, and the integral is clamped like the
-adjustment, so it never winds up. The result cycle sends the adjustment to
-the clock, even when it is unchanged. The multiplies use three 16 x 16 products each over several
+The floor is an arithmetic shift toward minus infinity. The products are exact,
+below 2^56 in magnitude, and the integral is clamped like the adjustment, so it
+never winds up. The result cycle sends the adjustment to the clock, even when
+it is unchanged. The multiplies use three 16 x 16 products each over several
 stages, and no stage holds more than one multiply or one 32-bit add.
 
 Lock and holdover
@@ -2801,45 +2860,43 @@ A PI sample whose offset is below ``LOCK_THRESHOLD`` ns in magnitude adds one
 to the run count, which saturates at 255, and any other PI sample clears it.
 Lock is gained, and ``IRQ_STATUS.LOCK_GAINED`` set, in the result cycle of the
 sample that brings the run count to ``LOCK_COUNT`` or above while the servo is
-not locked. It is lost by a PI sample at or above the lock
-threshold, a step, holdover entry or servo off, and every loss while locked
-sets ``IRQ_STATUS.LOCK_LOST``. A step or holdover entry clears the run count.
+not locked. It is lost by a PI sample at or above the lock threshold, a step,
+holdover entry or servo off, and every loss while locked sets
+``IRQ_STATUS.LOCK_LOST``. A step or holdover entry clears the run count.
 
 The holdover timer counts cycles while the servo is on. It restarts in the
 first cycle of the servo being on and in the result cycle of every sample not
-dropped. The timer is 0 in its restart cycle and counts up by one per cycle. In the
-first cycle in which it reaches ``1024 * HOLDOVER_TIMEOUT`` outside holdover,
-the servo enters holdover, sets ``IRQ_STATUS.HOLDOVER`` and restarts the
-timer. In the first cycle in which it reaches ``1024 * HOLDOVER_LIMIT`` in
+dropped. The timer is 0 in its restart cycle and counts up by one per cycle. In
+the first cycle in which it reaches ``1024 * HOLDOVER_TIMEOUT`` outside
+holdover, the servo enters holdover, sets ``IRQ_STATUS.HOLDOVER`` and restarts
+the timer. In the first cycle in which it reaches ``1024 * HOLDOVER_LIMIT`` in
 holdover, the servo sends ``o_invalidate``, sets ``IRQ_STATUS.INVALID``, stops
-the timer and stays in holdover. The next sample not dropped
-leaves holdover in its result cycle, and it steps because the time is
-invalid. The adjustment is kept throughout.
+the timer and stays in holdover. The next sample not dropped leaves holdover in
+its result cycle, and it steps because the time is invalid. The adjustment is
+kept throughout.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
 Setting ``SERVO_EN`` loads the integral from the clock's adjustment in force
-(``o_adjust_in_force`` in cycle S + 1, which includes every earlier
-``ADJUST`` write), so the frequency does not move. Clearing it abandons a
-sample in progress (no result, no count), clears lock, holdover and the run
-count, and keeps the adjustment in the clock. While the servo is on,
-``ADJUST`` writes are refused with ``SERVO_ON``. Software sets and steps are
-allowed with the servo on, and a servo step still in progress is applied
-after them.
+(``o_adjust_in_force`` in cycle S + 1, which includes every earlier ``ADJUST``
+write), so the frequency does not move. Clearing it abandons a sample in
+progress (no result, no count), clears lock, holdover and the run count, and
+keeps the adjustment in the clock. While the servo is on, ``ADJUST`` writes are
+refused with ``SERVO_ON``. Software sets and steps are allowed with the servo
+on, and a servo step still in progress is applied after them.
 
 Default gains
 ~~~~~~~~~~~~~
 
-With c cycles per Sync interval, an adjustment of one unit moves the offset
-by c / 2^32 ns per sample, so the proportional gain per sample is
-``KP_MANT * 2^(16 - KP_SHIFT) * c / 2^32`` and the integral gain likewise.
-The reset values serve a Sync interval of 31.25 µs (c = 16,667): KP
-32,212 / 2^14 gives 0.5 and KI 12,885 / 2^15 gives 0.1, with
-``STEP_THRESHOLD`` 10,000 ns, ``LOCK_THRESHOLD`` 16 ns and ``LOCK_COUNT`` 8. A
-master 100 ppm off drifts 3.1 ns per sample, which the integral takes up
-within a few samples. For a Sync interval of 2^k times 31.25 µs, add k to
-each shift.
+With c cycles per Sync interval, an adjustment of one unit moves the offset by
+c / 2^32 ns per sample, so the proportional gain per sample is ``KP_MANT *
+2^(16 - KP_SHIFT) * c / 2^32`` and the integral gain likewise. The reset values
+serve a Sync interval of 31.25 µs (c = 16,667): KP 32,212 / 2^14 gives 0.5 and
+KI 12,885 / 2^15 gives 0.1, with ``STEP_THRESHOLD`` 10,000 ns,
+``LOCK_THRESHOLD`` 16 ns and ``LOCK_COUNT`` 8. A master 100 ppm off drifts 3.1
+ns per sample, which the integral takes up within a few samples. For a Sync
+interval of 2^k times 31.25 µs, add k to each shift.
 
 Registers
 ---------
@@ -2847,110 +2904,240 @@ Registers
 Every register is 32 bits wide. The slave takes a transfer in its setup phase
 and answers in the first access cycle, with ``o_pready``, ``o_pslverr`` and
 ``o_prdata`` from flops, except a ``REC0`` read, which has two wait states. A
-write takes effect at the end of its setup cycle S, and the other units see
-it from cycle S + 1. A write with ``i_pstrb`` other than ``4'hf`` is refused
-with ``STRB``. An access to an unmapped address, to a per-source register of
-a port at or above ``PORTS``, or a write to a read-only register is refused
-with ``ADDR`` and reads zero. A refused access changes nothing else and writes
-its code to ``APB_ERR``. Undefined bits read as zero and are ignored on write.
+write takes effect at the end of its setup cycle S, and the other units see it
+from cycle S + 1. A write with ``i_pstrb`` other than ``4'hf`` is refused with
+``STRB``. An access to an unmapped address, to a per-source register of a port
+at or above ``PORTS``, or a write to a read-only register is refused with
+``ADDR`` and reads zero. A refused access changes nothing else and writes its
+code to ``APB_ERR``. Undefined bits read as zero and are ignored on write.
 
-===============  =====================  ======  ===========  ==============================
-Offset           Name                   Access  Reset        Fields
-===============  =====================  ======  ===========  ==============================
-0x000            ``ID``                 RO      0x5054_0100  core identifier and version
-                                                             1.0
-0x004            ``CTRL``               RW      0x0          [0] ``SERVO_EN``
-0x008            ``STATUS``             RO      0x0          [0] ``TIME_VALID``, [1]
-                                                             ``SERVO_ON``, [2] ``LOCKED``,
-                                                             [3] ``HOLDOVER``, [4]
-                                                             ``CMD_BUSY``, [5]
-                                                             ``NOMINAL_BUSY``, [6]
-                                                             ``SAMPLE_BUSY``, [15:8]
-                                                             ``STEP_COUNT``, [23:16]
-                                                             ``REC_COUNT``
-0x00C            ``APB_ERR``            RO      0x0          [3:0] code of the last refused
-                                                             access
-0x010            ``IRQ_STATUS``         W1C     0x0          sticky events, below
-0x014            ``IRQ_ENABLE``         RW      0x0          [7:0]
-0x018            ``PARAMS``             RO      0x0004_0408  [3:0] ``PORTS``, [15:4]
-                                                             ``FIFO_DEPTH``, [19:16]
-                                                             ``SYNC_SLOTS``
-0x020            ``TIME_SEC_LO``        RW      0x0          staged seconds [31:0]
-0x024            ``TIME_SEC_HI``        RW      0x0          [15:0] staged seconds [47:32]
-0x028            ``TIME_NS``            RW      0x0          [29:0] staged nanoseconds
-0x02C            ``CLOCK_CMD``          RW      0x0          [1:0] opcode: 1 set, 2 step
-                                                             forward, 3 step backward,
-                                                             reads the last accepted
-                                                             command
-0x030            ``NOMINAL_FRAC``       RW      0xE000_0000  staged fraction of the nominal
-                                                             increment
-0x034            ``NOMINAL_NS``         RW      0x1          [3:0] ns of the nominal
-                                                             increment, a write loads both
-                                                             words
-0x038            ``ADJUST``             RW      0x0          signed adjustment in 2^-32 ns,
-                                                             reads the last accepted write
-0x03C            ``ADJUST_IN_FORCE``    RO      0x0          the clock's
-                                                             ``o_adjust_in_force``
-0x040            ``CLAMP``              RO      0x003D_70A4  the limit L in force
-                                                             (4,026,532)
-0x044            ``NOW_NS``             RO      0x0          [29:0] ns of T(S), a read
-                                                             latches the seconds below
-0x048            ``NOW_SEC_LO``         RO      0x0          seconds [31:0] latched by the
-                                                             last ``NOW_NS`` read
-0x04C            ``NOW_SEC_HI``         RO      0x0          [15:0] seconds [47:32] latched
-                                                             by the last ``NOW_NS`` read
-0x050            ``PPS_WIDTH``          RW      53,333       [23:0] pulse length in cycles,
-                                                             1 to 2^24 - 1
-0x060            ``KP``                 RW      0x000E_7DD4  [15:0] ``KP_MANT``, [21:16]
-                                                             ``KP_SHIFT`` 0 to 47 (32,212
-                                                             and 14)
-0x064            ``KI``                 RW      0x000F_3255  [15:0] ``KI_MANT``, [21:16]
-                                                             ``KI_SHIFT`` 0 to 47 (12,885
-                                                             and 15)
-0x068            ``STEP_THRESHOLD``     RW      10,000       [23:0] ns, 1 to 2^24 - 1
-0x06C            ``LOCK_THRESHOLD``     RW      16           [15:0] ns, 1 to 65,535
-0x070            ``LOCK_COUNT``         RW      8            [7:0] samples, 1 to 255
-0x074            ``HOLDOVER_TIMEOUT``   RW      128          [23:0] units of 1,024 cycles,
-                                                             1 to 2^24 - 1
-0x078            ``HOLDOVER_LIMIT``     RW      520,834      [23:0] units of 1,024 cycles,
-                                                             1 to 2^24 - 1
-0x07C            ``SLAVE``              RW      0x0          [2:0] ``PORT``, below
-                                                             ``PORTS``, [15:8] ``DOMAIN``
-0x080            ``SAMPLE_SEC_LO``      RW      0x0          origin seconds [31:0]
-0x084            ``SAMPLE_SEC_HI``      RW      0x0          [15:0] origin seconds [47:32]
-0x088            ``SAMPLE_NS``          RW      0x0          [29:0] origin nanoseconds
-0x08C            ``SAMPLE_CORR_NS``     RW      0x0          signed whole ns of the
-                                                             correction
-0x090            ``SAMPLE_CORR_FRAC``   RW      0x0          [15:0] fraction of the
-                                                             correction
-0x094            ``SAMPLE_DELAY_NS``    RW      0x0          [29:0] whole ns of the link
-                                                             delay
-0x098            ``SAMPLE_DELAY_FRAC``  RW      0x0          [15:0] fraction of the link
-                                                             delay
-0x09C            ``SAMPLE_SEQ``         RW      0x0          [15:0] sequenceId, a write
-                                                             starts the sample
-0x0A0            ``OVERFLOW_COUNT``     RO      0x0          records dropped on a full
-                                                             FIFO, wraps
-0x0A4            ``SERVO_DROPS``        RO      0x0          [15:0] ``MISS``, [31:16]
-                                                             ``STALE``, each saturating at
-                                                             65,535
-0x0A8            ``LAST_OFFSET``        RO      0x0          floor of the last sample's
-                                                             offset in ns, signed,
-                                                             saturated
-0x0C0 to 0x0CC   ``REC0`` to ``REC3``   RO      0x0          record words, a ``REC0`` read
-                                                             pops
-0x100 + 8p + 4d  ``COMP[p][d]``         RW      0x0          [15:0] compensation in ns of
-                                                             port p, direction d
-0x180 + 8p + 4d  ``MISS[p][d]``         RO      0x0          [15:0] reports without
-                                                             capture, [31:16] captures
-                                                             without report, each
-                                                             saturating
-===============  =====================  ======  ===========  ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5054_0100
+     - core identifier and version 1.0
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x0
+     - [0] ``SERVO_EN``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x0
+     - [0] ``TIME_VALID``, [1] ``SERVO_ON``, [2] ``LOCKED``, [3]
+       ``HOLDOVER``, [4] ``CMD_BUSY``, [5] ``NOMINAL_BUSY``, [6]
+       ``SAMPLE_BUSY``, [15:8] ``STEP_COUNT``, [23:16] ``REC_COUNT``
+   * - 0x00C
+     - ``APB_ERR``
+     - RO
+     - 0x0
+     - [3:0] code of the last refused access
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0
+     - sticky events, below
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0
+     - [7:0]
+   * - 0x018
+     - ``PARAMS``
+     - RO
+     - 0x0004_0408
+     - [3:0] ``PORTS``, [15:4] ``FIFO_DEPTH``, [19:16] ``SYNC_SLOTS``
+   * - 0x020
+     - ``TIME_SEC_LO``
+     - RW
+     - 0x0
+     - staged seconds [31:0]
+   * - 0x024
+     - ``TIME_SEC_HI``
+     - RW
+     - 0x0
+     - [15:0] staged seconds [47:32]
+   * - 0x028
+     - ``TIME_NS``
+     - RW
+     - 0x0
+     - [29:0] staged nanoseconds
+   * - 0x02C
+     - ``CLOCK_CMD``
+     - RW
+     - 0x0
+     - [1:0] opcode: 1 set, 2 step forward, 3 step backward, reads the last
+       accepted command
+   * - 0x030
+     - ``NOMINAL_FRAC``
+     - RW
+     - 0xE000_0000
+     - staged fraction of the nominal increment
+   * - 0x034
+     - ``NOMINAL_NS``
+     - RW
+     - 0x1
+     - [3:0] ns of the nominal increment, a write loads both words
+   * - 0x038
+     - ``ADJUST``
+     - RW
+     - 0x0
+     - signed adjustment in 2^-32 ns, reads the last accepted write
+   * - 0x03C
+     - ``ADJUST_IN_FORCE``
+     - RO
+     - 0x0
+     - the clock's ``o_adjust_in_force``
+   * - 0x040
+     - ``CLAMP``
+     - RO
+     - 0x003D_70A4
+     - the limit L in force (4,026,532)
+   * - 0x044
+     - ``NOW_NS``
+     - RO
+     - 0x0
+     - [29:0] ns of T(S), a read latches the seconds below
+   * - 0x048
+     - ``NOW_SEC_LO``
+     - RO
+     - 0x0
+     - seconds [31:0] latched by the last ``NOW_NS`` read
+   * - 0x04C
+     - ``NOW_SEC_HI``
+     - RO
+     - 0x0
+     - [15:0] seconds [47:32] latched by the last ``NOW_NS`` read
+   * - 0x050
+     - ``PPS_WIDTH``
+     - RW
+     - 53,333
+     - [23:0] pulse length in cycles, 1 to 2^24 - 1
+   * - 0x060
+     - ``KP``
+     - RW
+     - 0x000E_7DD4
+     - [15:0] ``KP_MANT``, [21:16] ``KP_SHIFT`` 0 to 47 (32,212 and 14)
+   * - 0x064
+     - ``KI``
+     - RW
+     - 0x000F_3255
+     - [15:0] ``KI_MANT``, [21:16] ``KI_SHIFT`` 0 to 47 (12,885 and 15)
+   * - 0x068
+     - ``STEP_THRESHOLD``
+     - RW
+     - 10,000
+     - [23:0] ns, 1 to 2^24 - 1
+   * - 0x06C
+     - ``LOCK_THRESHOLD``
+     - RW
+     - 16
+     - [15:0] ns, 1 to 65,535
+   * - 0x070
+     - ``LOCK_COUNT``
+     - RW
+     - 8
+     - [7:0] samples, 1 to 255
+   * - 0x074
+     - ``HOLDOVER_TIMEOUT``
+     - RW
+     - 128
+     - [23:0] units of 1,024 cycles, 1 to 2^24 - 1
+   * - 0x078
+     - ``HOLDOVER_LIMIT``
+     - RW
+     - 520,834
+     - [23:0] units of 1,024 cycles, 1 to 2^24 - 1
+   * - 0x07C
+     - ``SLAVE``
+     - RW
+     - 0x0
+     - [2:0] ``PORT``, below ``PORTS``, [15:8] ``DOMAIN``
+   * - 0x080
+     - ``SAMPLE_SEC_LO``
+     - RW
+     - 0x0
+     - origin seconds [31:0]
+   * - 0x084
+     - ``SAMPLE_SEC_HI``
+     - RW
+     - 0x0
+     - [15:0] origin seconds [47:32]
+   * - 0x088
+     - ``SAMPLE_NS``
+     - RW
+     - 0x0
+     - [29:0] origin nanoseconds
+   * - 0x08C
+     - ``SAMPLE_CORR_NS``
+     - RW
+     - 0x0
+     - signed whole ns of the correction
+   * - 0x090
+     - ``SAMPLE_CORR_FRAC``
+     - RW
+     - 0x0
+     - [15:0] fraction of the correction
+   * - 0x094
+     - ``SAMPLE_DELAY_NS``
+     - RW
+     - 0x0
+     - [29:0] whole ns of the link delay
+   * - 0x098
+     - ``SAMPLE_DELAY_FRAC``
+     - RW
+     - 0x0
+     - [15:0] fraction of the link delay
+   * - 0x09C
+     - ``SAMPLE_SEQ``
+     - RW
+     - 0x0
+     - [15:0] sequenceId, a write starts the sample
+   * - 0x0A0
+     - ``OVERFLOW_COUNT``
+     - RO
+     - 0x0
+     - records dropped on a full FIFO, wraps
+   * - 0x0A4
+     - ``SERVO_DROPS``
+     - RO
+     - 0x0
+     - [15:0] ``MISS``, [31:16] ``STALE``, each saturating at 65,535
+   * - 0x0A8
+     - ``LAST_OFFSET``
+     - RO
+     - 0x0
+     - floor of the last sample's offset in ns, signed, saturated
+   * - 0x0C0 to 0x0CC
+     - ``REC0`` to ``REC3``
+     - RO
+     - 0x0
+     - record words, a ``REC0`` read pops
+   * - 0x100 + 8p + 4d
+     - ``COMP[p][d]``
+     - RW
+     - 0x0
+     - [15:0] compensation in ns of port p, direction d
+   * - 0x180 + 8p + 4d
+     - ``MISS[p][d]``
+     - RO
+     - 0x0
+     - [15:0] reports without capture, [31:16] captures without report, each
+       saturating
 
 A register write is checked in its setup cycle, in this order, and the first
 refusal that applies is given: ``STRB``, ``ADDR``, ``BUSY``, ``OPCODE``,
-``RANGE``, ``SERVO_ON``, ``SERVO_OFF``. A refused read also writes
-``APB_ERR``, and an accepted access leaves it unchanged.
+``RANGE``, ``SERVO_ON``, ``SERVO_OFF``. A refused read also writes ``APB_ERR``,
+and an accepted access leaves it unchanged.
 
 Refusal codes
 
@@ -2975,31 +3162,33 @@ Code  Name           Condition
 7     ``SERVO_OFF``  ``SAMPLE_SEQ`` while ``CTRL.SERVO_EN`` is clear
 ====  =============  ==========================================================
 
-Range checks look at the written word, and for ``CLOCK_CMD`` and
-``NOMINAL_NS`` at the staging words as they are in the setup cycle. A write of
-a staging word (``TIME_*``, ``NOMINAL_FRAC``, ``SAMPLE_*`` but ``SAMPLE_SEQ``)
-is never refused for its value and never busy, because only the command
-latches it. The writes that act do so as follows:
+Range checks look at the written word, and for ``CLOCK_CMD`` and ``NOMINAL_NS``
+at the staging words as they are in the setup cycle. A write of a staging word
+(``TIME_*``, ``NOMINAL_FRAC``, ``SAMPLE_*`` but ``SAMPLE_SEQ``) is never
+refused for its value and never busy, because only the command latches it. The
+writes that act do so as follows:
 
-=============================================  ================================
-Write in setup cycle S                         Effect
-=============================================  ================================
-``CLOCK_CMD``                                  shows in T(S + 9)
-``NOMINAL_NS``                                 the nominal and its limit count
-                                               first in inc(S + 48), so T(S +
-                                               49) is the first time that
-                                               contains them
-``ADJUST``                                     counts first in inc(S + 8)
-``SAMPLE_SEQ``                                 result in cycle S + 41,
-                                               adjustment counts first in inc(S
-                                               + 48) or the step shows in T(S +
-                                               49)
-``CTRL``                                       the servo is on or off from
-                                               cycle S + 1
-``SLAVE``                                      the Sync table is cleared in
-                                               cycle S + 1
-``COMP``, gains, thresholds and ``PPS_WIDTH``  used from cycle S + 1
-=============================================  ================================
+.. list-table::
+   :header-rows: 1
+
+   * - Write in setup cycle S
+     - Effect
+   * - ``CLOCK_CMD``
+     - shows in T(S + 9)
+   * - ``NOMINAL_NS``
+     - the nominal and its limit count first in inc(S + 48), so T(S + 49) is
+       the first time that contains them
+   * - ``ADJUST``
+     - counts first in inc(S + 8)
+   * - ``SAMPLE_SEQ``
+     - result in cycle S + 41, adjustment counts first in inc(S + 48) or the
+       step shows in T(S + 49)
+   * - ``CTRL``
+     - the servo is on or off from cycle S + 1
+   * - ``SLAVE``
+     - the Sync table is cleared in cycle S + 1
+   * - ``COMP``, gains, thresholds and ``PPS_WIDTH``
+     - used from cycle S + 1
 
 The gains, thresholds, ``LOCK_COUNT`` and holdover registers can be written
 with the servo on. A sample uses their values in its start cycle X, and the
@@ -3023,8 +3212,8 @@ Accesses that meet
 Interrupt
 ---------
 
-``IRQ_STATUS`` holds sticky event bits, cleared by writing 1. ``o_irq``
-follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+``IRQ_STATUS`` holds sticky event bits, cleared by writing 1. ``o_irq`` follows
+``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
 
 ===  ===============  ===========================================
 Bit  Name             Set when
@@ -3042,21 +3231,30 @@ Bit  Name             Set when
 Budgets
 -------
 
-==========================================================================================================  ==============================
-Figure                                                                                                      Budget
-==========================================================================================================  ==============================
-timestamp error, against the local time at the MAC clock edge that carries the SFD, after compensation      within ±1 core cycle
-report or capture to record in the FIFO, whichever is later, every source at line rate with minimum frames  at most 32 cycles
-record loss while the FIFO has room                                                                         none
-``SAMPLE_SEQ`` write to adjustment or step in force                                                         49 cycles (at most 64)
-closed loop at the reset gains, 31.25 µs Syncs, master 100 ppm off and 500 ns away                          locked within 32 samples, then
-                                                                                                            offset within ±20 ns
-master time jump of 50 µs                                                                                   stepped in the next sample,
-                                                                                                            locked again within 32 samples
-local clock 100 ns ahead, PI sample                                                                         first adjustment negative
-clock and time output                                                                                       exact in every cycle against
-                                                                                                            the model, for every increment
-                                                                                                            and adjustment
-533 MHz in ASAP7                                                                                            no negative slack at the slow
-                                                                                                            and fast corners
-==========================================================================================================  ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+   * - timestamp error, against the local time at the MAC clock edge that
+       carries the SFD, after compensation
+     - within ±1 core cycle
+   * - report or capture to record in the FIFO, whichever is later, every
+       source at line rate with minimum frames
+     - at most 32 cycles
+   * - record loss while the FIFO has room
+     - none
+   * - ``SAMPLE_SEQ`` write to adjustment or step in force
+     - 49 cycles (at most 64)
+   * - closed loop at the reset gains, 31.25 µs Syncs, master 100 ppm off and
+       500 ns away
+     - locked within 32 samples, then offset within ±20 ns
+   * - master time jump of 50 µs
+     - stepped in the next sample, locked again within 32 samples
+   * - local clock 100 ns ahead, PI sample
+     - first adjustment negative
+   * - clock and time output
+     - exact in every cycle against the model, for every increment and
+       adjustment
+   * - 533 MHz in ASAP7
+     - no negative slack at the slow and fast corners
