@@ -39,6 +39,7 @@ lint:
 	@echo "lint: register headers"
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_tas_regs.h
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_frer_regs.h
+	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_ptp_regs.h
 	@echo "lint: format of every RTL file"
 	@for file in rtl/*.sv; do \
 	  verible-verilog-format --flagfile=rtl/.verible-format --verify $$file > /dev/null \

@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sag_pkg.sv" -match "*'ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sag_ram_sp.sv" -match "*'rd'*"
 // The FRER package also holds constants of the other FRER units
 lint_off -rule UNUSEDPARAM -file "*rtl/sag_frer_pkg.sv"
+// The gPTP package also holds constants of the other gPTP units
+lint_off -rule UNUSEDPARAM -file "*rtl/sag_ptp_pkg.sv"

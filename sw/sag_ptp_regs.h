@@ -1,0 +1,199 @@
+/* Saguenay gPTP register map */
+
+#ifndef SAG_PTP_REGS_H
+#define SAG_PTP_REGS_H
+
+/* Sizes */
+#define PTP_PORTS_MAX 8u
+#define PTP_DIRECTIONS 2u
+#define PTP_NS_PER_SEC 1000000000u
+#define PTP_REC_WORDS 4u
+
+/* Register offsets */
+#define PTP_ID 0x000u
+#define PTP_CTRL 0x004u
+#define PTP_STATUS 0x008u
+#define PTP_APB_ERR 0x00Cu
+#define PTP_IRQ_STATUS 0x010u
+#define PTP_IRQ_ENABLE 0x014u
+#define PTP_PARAMS 0x018u
+#define PTP_TIME_SEC_LO 0x020u
+#define PTP_TIME_SEC_HI 0x024u
+#define PTP_TIME_NS 0x028u
+#define PTP_CLOCK_CMD 0x02Cu
+#define PTP_NOMINAL_FRAC 0x030u
+#define PTP_NOMINAL_NS 0x034u
+#define PTP_ADJUST 0x038u
+#define PTP_ADJUST_IN_FORCE 0x03Cu
+#define PTP_CLAMP 0x040u
+#define PTP_NOW_NS 0x044u
+#define PTP_NOW_SEC_LO 0x048u
+#define PTP_NOW_SEC_HI 0x04Cu
+#define PTP_PPS_WIDTH 0x050u
+#define PTP_KP 0x060u
+#define PTP_KI 0x064u
+#define PTP_STEP_THRESHOLD 0x068u
+#define PTP_LOCK_THRESHOLD 0x06Cu
+#define PTP_LOCK_COUNT 0x070u
+#define PTP_HOLDOVER_TIMEOUT 0x074u
+#define PTP_HOLDOVER_LIMIT 0x078u
+#define PTP_SLAVE 0x07Cu
+#define PTP_SAMPLE_SEC_LO 0x080u
+#define PTP_SAMPLE_SEC_HI 0x084u
+#define PTP_SAMPLE_NS 0x088u
+#define PTP_SAMPLE_CORR_NS 0x08Cu
+#define PTP_SAMPLE_CORR_FRAC 0x090u
+#define PTP_SAMPLE_DELAY_NS 0x094u
+#define PTP_SAMPLE_DELAY_FRAC 0x098u
+#define PTP_SAMPLE_SEQ 0x09Cu
+#define PTP_OVERFLOW_COUNT 0x0A0u
+#define PTP_SERVO_DROPS 0x0A4u
+#define PTP_LAST_OFFSET 0x0A8u
+#define PTP_REC(k) (0x0C0u + 4u * (k))
+#define PTP_COMP(port, tx) (0x100u + 8u * (port) + 4u * (tx))
+#define PTP_MISS(port, tx) (0x180u + 8u * (port) + 4u * (tx))
+
+/* Reset values */
+#define PTP_ID_VALUE 0x50540100u
+#define PTP_PARAMS_RESET 0x00040408u
+#define PTP_NOMINAL_FRAC_RESET 0xE0000000u
+#define PTP_NOMINAL_NS_RESET 0x1u
+#define PTP_CLAMP_RESET 4026532u
+#define PTP_PPS_WIDTH_RESET 53333u
+#define PTP_KP_RESET 0x000E7DD4u
+#define PTP_KI_RESET 0x000F3255u
+#define PTP_STEP_THRESHOLD_RESET 10000u
+#define PTP_LOCK_THRESHOLD_RESET 16u
+#define PTP_LOCK_COUNT_RESET 8u
+#define PTP_HOLDOVER_TIMEOUT_RESET 128u
+#define PTP_HOLDOVER_LIMIT_RESET 520834u
+
+/* Latencies in cycles after the setup cycle of the write */
+#define PTP_CMD_SHOW_CYCLES 9u
+#define PTP_NOMINAL_SHOW_CYCLES 49u
+#define PTP_SAMPLE_RESULT_CYCLES 41u
+#define PTP_HOLDOVER_UNIT_CYCLES 1024u
+
+/* CTRL */
+#define PTP_CTRL_SERVO_EN (1u << 0)
+
+/* STATUS */
+#define PTP_STATUS_TIME_VALID (1u << 0)
+#define PTP_STATUS_SERVO_ON (1u << 1)
+#define PTP_STATUS_LOCKED (1u << 2)
+#define PTP_STATUS_HOLDOVER (1u << 3)
+#define PTP_STATUS_CMD_BUSY (1u << 4)
+#define PTP_STATUS_NOMINAL_BUSY (1u << 5)
+#define PTP_STATUS_SAMPLE_BUSY (1u << 6)
+#define PTP_STATUS_STEP_COUNT_SHIFT 8u
+#define PTP_STATUS_STEP_COUNT_MASK (0xFFu << PTP_STATUS_STEP_COUNT_SHIFT)
+#define PTP_STATUS_REC_COUNT_SHIFT 16u
+#define PTP_STATUS_REC_COUNT_MASK (0xFFu << PTP_STATUS_REC_COUNT_SHIFT)
+
+/* APB_ERR codes */
+#define PTP_ERR_NONE 0u
+#define PTP_ERR_BUSY 1u
+#define PTP_ERR_OPCODE 2u
+#define PTP_ERR_RANGE 3u
+#define PTP_ERR_STRB 4u
+#define PTP_ERR_ADDR 5u
+#define PTP_ERR_SERVO_ON 6u
+#define PTP_ERR_SERVO_OFF 7u
+#define PTP_APB_ERR_MASK 0xFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define PTP_IRQ_RECORD (1u << 0)
+#define PTP_IRQ_OVERFLOW (1u << 1)
+#define PTP_IRQ_STEP (1u << 2)
+#define PTP_IRQ_LOCK_GAINED (1u << 3)
+#define PTP_IRQ_LOCK_LOST (1u << 4)
+#define PTP_IRQ_HOLDOVER (1u << 5)
+#define PTP_IRQ_INVALID (1u << 6)
+#define PTP_IRQ_DROP (1u << 7)
+#define PTP_IRQ_ALL 0xFFu
+
+/* PARAMS */
+#define PTP_PARAMS_PORTS_SHIFT 0u
+#define PTP_PARAMS_PORTS_MASK (0xFu << PTP_PARAMS_PORTS_SHIFT)
+#define PTP_PARAMS_FIFO_DEPTH_SHIFT 4u
+#define PTP_PARAMS_FIFO_DEPTH_MASK (0xFFFu << PTP_PARAMS_FIFO_DEPTH_SHIFT)
+#define PTP_PARAMS_SYNC_SLOTS_SHIFT 16u
+#define PTP_PARAMS_SYNC_SLOTS_MASK (0xFu << PTP_PARAMS_SYNC_SLOTS_SHIFT)
+
+/* TIME_SEC_HI, SAMPLE_SEC_HI, NOW_SEC_HI and REC2 */
+#define PTP_SEC_HI_MASK 0xFFFFu
+#define PTP_STEP_SEC_HI_LIMIT (1u << 15)
+
+/* Nanosecond fields */
+#define PTP_NS_MASK 0x3FFFFFFFu
+
+/* CLOCK_CMD opcodes */
+#define PTP_CMD_OP_MASK 0x3u
+#define PTP_CMD_SET 1u
+#define PTP_CMD_STEP_FWD 2u
+#define PTP_CMD_STEP_BWD 3u
+
+/* NOMINAL_NS */
+#define PTP_NOMINAL_NS_MASK 0xFu
+
+/* KP and KI */
+#define PTP_GAIN_MANT_SHIFT 0u
+#define PTP_GAIN_MANT_MASK (0xFFFFu << PTP_GAIN_MANT_SHIFT)
+#define PTP_GAIN_SHIFT_SHIFT 16u
+#define PTP_GAIN_SHIFT_MASK (0x3Fu << PTP_GAIN_SHIFT_SHIFT)
+#define PTP_GAIN_SHIFT_MAX 47u
+#define PTP_GAIN_WORD(mant, shift)                                   \
+  ((((unsigned)(mant) << PTP_GAIN_MANT_SHIFT) & PTP_GAIN_MANT_MASK) | \
+   (((unsigned)(shift) << PTP_GAIN_SHIFT_SHIFT) & PTP_GAIN_SHIFT_MASK))
+
+/* Servo thresholds and holdover */
+#define PTP_STEP_THRESHOLD_MASK 0xFFFFFFu
+#define PTP_LOCK_THRESHOLD_MASK 0xFFFFu
+#define PTP_LOCK_COUNT_MASK 0xFFu
+#define PTP_HOLDOVER_MASK 0xFFFFFFu
+#define PTP_PPS_WIDTH_MASK 0xFFFFFFu
+
+/* SLAVE */
+#define PTP_SLAVE_PORT_SHIFT 0u
+#define PTP_SLAVE_PORT_MASK (0x7u << PTP_SLAVE_PORT_SHIFT)
+#define PTP_SLAVE_DOMAIN_SHIFT 8u
+#define PTP_SLAVE_DOMAIN_MASK (0xFFu << PTP_SLAVE_DOMAIN_SHIFT)
+
+/* Sample words */
+#define PTP_SAMPLE_CORR_NS_LIMIT 999999999
+#define PTP_SAMPLE_FRAC_MASK 0xFFFFu
+#define PTP_SAMPLE_SEQ_MASK 0xFFFFu
+
+/* SERVO_DROPS */
+#define PTP_DROPS_MISS_SHIFT 0u
+#define PTP_DROPS_MISS_MASK (0xFFFFu << PTP_DROPS_MISS_SHIFT)
+#define PTP_DROPS_STALE_SHIFT 16u
+#define PTP_DROPS_STALE_MASK (0xFFFFu << PTP_DROPS_STALE_SHIFT)
+
+/* REC0 */
+#define PTP_REC0_SEQ_ID_SHIFT 0u
+#define PTP_REC0_SEQ_ID_MASK (0xFFFFu << PTP_REC0_SEQ_ID_SHIFT)
+#define PTP_REC0_DOMAIN_SHIFT 16u
+#define PTP_REC0_DOMAIN_MASK (0xFFu << PTP_REC0_DOMAIN_SHIFT)
+#define PTP_REC0_MSG_TYPE_SHIFT 24u
+#define PTP_REC0_MSG_TYPE_MASK (0xFu << PTP_REC0_MSG_TYPE_SHIFT)
+#define PTP_REC0_PORT_SHIFT 28u
+#define PTP_REC0_PORT_MASK (0x7u << PTP_REC0_PORT_SHIFT)
+#define PTP_REC0_VALID (1u << 31)
+
+/* REC2 */
+#define PTP_REC2_TX (1u << 16)
+
+/* COMP and MISS */
+#define PTP_COMP_MASK 0xFFFFu
+#define PTP_MISS_REPORT_SHIFT 0u
+#define PTP_MISS_REPORT_MASK (0xFFFFu << PTP_MISS_REPORT_SHIFT)
+#define PTP_MISS_CAPTURE_SHIFT 16u
+#define PTP_MISS_CAPTURE_MASK (0xFFFFu << PTP_MISS_CAPTURE_SHIFT)
+
+/* gPTP messageType values of the records */
+#define PTP_MSG_SYNC 0u
+#define PTP_MSG_PDELAY_REQ 2u
+#define PTP_MSG_PDELAY_RESP 3u
+
+#endif
