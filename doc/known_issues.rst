@@ -8,8 +8,19 @@ proof or by reading the design. Each has one line and its reason.
 Failing tests
 -------------
 
-No test listed in the suite fails. A test marked ``known`` in a
-``tests.txt`` file would be listed here.
+Each test below is marked ``known`` in its ``tests.txt`` file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``tb_top.switch_old_wrap_flood``
+     - Its express frames of class 7 on port 1 belong to no stream and are
+       sent in the old run of stream 1, so the wire monitor fails the test,
+       although the block keeps every rule. The filter drops such frames
+       (``UNMATCHED``), so they cannot reach a queue in the switch.
 
 Not built yet
 -------------

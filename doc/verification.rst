@@ -65,6 +65,27 @@ lookup. The wire monitor checks that every scheduled frame starts
 inside its own window and that no preemptable fragment is on the wire when an
 express window opens.
 
+The wire monitor also follows every express frame through the windows of the
+list in force, one output cycle at a time and in the whole ns that the block
+reckons in, from the first bit at the start of the cycle after the pop to
+``8 * (bytes + 20)`` ns later. While the frame's class is scheduled, a stream
+frame must stay inside a window of its own stream, and a frame of no stream
+must touch no window. In the cycle of a switch, the part before the boundary is
+held against the old list and the rest against the new one. A frame that meets
+a resynchronization is not followed further, because the step moves the
+schedule under it, and a summary line of every test gives the number of frames
+followed, flagged and left unfollowed. Only express frames are followed,
+because a scheduled class must be express.
+
+With this check, 36 existing top-level tests were run on the RTL of commit
+26bf610 (``make test`` with ``ONLY``, two jobs, 38 runs): every ``switch_``,
+``step_`` and ``stream_`` test, ``traffic_random`` on seeds 1 to 3, the four
+``target_babble`` tests, ``babbler_own_gate``, ``review_wrong_port_babble``,
+both ``review_`` express cap tests and ``overrun_hold_advance``. All passed
+except ``switch_old_wrap_flood``, whose express frames of class 7 belong to no
+stream and are sent in the window of stream 1. The other top-level tests were
+not run with it.
+
 The filter monitor checks every response against the model's active filter
 table and placement records. A request accepted before the switch cycle whose
 response comes in or after it may take the old or the new schedule, but its

@@ -61,6 +61,28 @@
   longint      worst_start_delay;
   int          mm_seen[PORTS];
 
+  // Window owners of the list in force and of the one before it, by port and slot, -1 free
+  typedef struct {
+    bit           on;
+    longint       pop_cycle;
+    logic [127:0] first_ns;
+    longint       length_ns;
+    int           cls;
+    int           stream;
+    bit           flagged;
+    bit           unchecked;
+  } wire_frame_t;
+
+  shortint     slot_owner[2][PORTS][SLOTS];
+  logic [7:0]  owner_sched[2][PORTS];
+  int          owner_bank;
+  longint      owner_switch_cycle;
+  logic [127:0] owner_switch_ns;
+  wire_frame_t wire_frame[PORTS];
+  int unsigned window_frames;
+  int unsigned window_faults;
+  int unsigned window_unchecked;
+
   // Counters of the port models, by port
   int unsigned model_discards[PORTS];
   int unsigned model_late[PORTS];
@@ -150,7 +172,44 @@
     for (int p = 0; p < PORTS; p++) begin
       responded[p] = 0;
       mm_seen[p] = 0;
+      wire_frame[p].on = 0;
     end
+    clear_owners(0);
+    clear_owners(1);
+    owner_bank = 0;
+    owner_switch_cycle = -1;
+  endfunction
+
+  function automatic void clear_owners(int bank);
+    for (int p = 0; p < PORTS; p++) begin
+      owner_sched[bank][p] = '0;
+      for (int s = 0; s < SLOTS; s++) slot_owner[bank][p][s] = -1;
+    end
+  endfunction
+
+  // Take the window owners of the active bank of the model after a switch in cycle k
+  function automatic void take_owners(longint k);
+    int bank = 1 - owner_bank;
+    clear_owners(bank);
+    for (int p = 0; p < PORTS; p++) owner_sched[bank][p] = model.active_cfg.port_cfg[p].sched;
+    for (int i = 0; i < STREAMS; i++) begin
+      logic [63:0] word = model.ft_active[i];
+      int unsigned count;
+      int unsigned len;
+      if (!word[0]) continue;
+      count = 16 >> word[51:49];
+      len = window_len(int'(word[25:15]), model.active_cfg.start_guard);
+      for (int p = 0; p < PORTS; p++) begin
+        if (!word[4+p]) continue;
+        for (int n = 0; n < count; n++) begin
+          int unsigned first = model.rec_active[p][16*i+n];
+          for (int s = 0; s < len; s++) slot_owner[bank][p][(first + s) % SLOTS] = shortint'(i);
+        end
+      end
+    end
+    owner_bank = bank;
+    owner_switch_cycle = k;
+    owner_switch_ns = switch_ns;
   endfunction
 
   // Allow any gate state while the block resynchronizes
@@ -339,6 +398,7 @@
         judged_either = 0;
         swaps_seen++;
         model.swap();
+        take_owners(k);
       end
       check_switch_cycle(k, switched_now);
       decided = switch_pending && k_abs + 128'(switch_margin_ns) >= switch_ns;
@@ -782,15 +842,75 @@
         if (closed != 0 && schedule_active && g_port[p].u_mm.express_on_wire)
           overruns_seen[p]++;
         while (mm_seen[p] < g_port[p].u_mm.starts.size()) begin
-          check_start(p, g_port[p].u_mm.starts[mm_seen[p]].cycle,
-                      g_port[p].u_mm.starts[mm_seen[p]].pop_index,
-                      g_port[p].u_mm.starts[mm_seen[p]].bytes,
+          automatic int pop = g_port[p].u_mm.starts[mm_seen[p]].pop_index;
+          automatic longint start_cycle = g_port[p].u_mm.starts[mm_seen[p]].cycle;
+          check_start(p, start_cycle, pop, g_port[p].u_mm.starts[mm_seen[p]].bytes,
                       g_port[p].u_mm.starts[mm_seen[p]].express);
+
+          // Follow every new express frame through the windows. Starts left from before a
+          // reset are not followed.
+          if (g_port[p].u_mm.starts[mm_seen[p]].express && start_cycle + 2 >= u_ptp.cycle) begin
+            if (wire_frame[p].on) finish_frame(p);
+            wire_frame[p].on = 1;
+            wire_frame[p].pop_cycle = start_cycle;
+            wire_frame[p].first_ns = believed(start_cycle + 1) >> 24;
+            wire_frame[p].length_ns = 8 * longint'(g_port[p].u_mm.starts[mm_seen[p]].bytes + 20);
+            wire_frame[p].cls = g_port[p].u_qm.popped[pop].cls;
+            wire_frame[p].stream = g_port[p].u_qm.popped[pop].scheduled
+                ? g_port[p].u_qm.popped[pop].stream : -1;
+            wire_frame[p].flagged = 0;
+            wire_frame[p].unchecked = 0;
+          end
           mm_seen[p]++;
         end
+        if (wire_frame[p].on) check_wire_cycle(p, u_ptp.cycle);
       end
     end
   end
+
+  function automatic void finish_frame(int p);
+    wire_frame[p].on = 0;
+    window_frames++;
+    if (wire_frame[p].unchecked) window_unchecked++;
+  endfunction
+
+  // An express frame of a class that the list in force schedules must lie in a window of its
+  // own stream. The frame's first bit goes out at the start of the cycle after its pop, and the
+  // block reckons in whole ns, so output cycle k covers its whole ns from t(k) to t(k+1). A
+  // frame that meets a resynchronization is not followed further, because a time step moves
+  // the schedule under it.
+  function automatic void check_wire_cycle(int p, longint k);
+    logic [127:0] from_ns;
+    logic [127:0] to_ns;
+    logic [127:0] end_ns;
+    if (k <= wire_frame[p].pop_cycle) return;
+    from_ns = believed(k) >> 24;
+    if (from_ns < wire_frame[p].first_ns) from_ns = wire_frame[p].first_ns;
+    to_ns = believed(k + 1) >> 24;
+    end_ns = wire_frame[p].first_ns + 128'(wire_frame[p].length_ns);
+    if (window_of(k) >= 0 || in_safe || to_ns < from_ns || to_ns > from_ns + 128'd4)
+      wire_frame[p].unchecked = 1;
+    if (!wire_frame[p].unchecked && !wire_frame[p].flagged) begin
+      for (logic [127:0] z = from_ns; z < to_ns && z < end_ns; z++) begin
+        int bank = (k == owner_switch_cycle && z < owner_switch_ns) ? 1 - owner_bank : owner_bank;
+        int unsigned pos = position_of(z);
+        int owner = slot_owner[bank][p][pos / SLOT_NS];
+        string where;
+        if (!owner_sched[bank][p][wire_frame[p].cls] || owner == wire_frame[p].stream) continue;
+        if (owner < 0 && wire_frame[p].stream < 0) continue;
+        where = owner < 0 ? "outside every window" : $sformatf("in the window of stream %0d", owner);
+        wire_frame[p].flagged = 1;
+        window_faults++;
+        if (!expect_overruns && window_faults <= 8)
+          fail($sformatf("port %0d: class %0d express frame of %s, popped in cycle %0d, on the wire %s at position %0d",
+                         p, wire_frame[p].cls,
+                         wire_frame[p].stream < 0 ? "no stream" : $sformatf("stream %0d", wire_frame[p].stream),
+                         wire_frame[p].pop_cycle, where, pos));
+        break;
+      end
+    end
+    if (to_ns >= end_ns) finish_frame(p);
+  endfunction
 
   // A scheduled frame must start in its window and end before it closes
   function automatic void check_start(int p, longint k, int pop_index, int bytes, bit express);
@@ -858,6 +978,8 @@
                    switch_cycle_errors));
     note($sformatf("wire: %0d scheduled starts, %0d outside, worst start %0d ns, %0d opens, %0d with a fragment",
                    wire_checked, wire_outside, worst_start_delay, window_opens, fragments_at_open));
+    note($sformatf("windows: %0d express frames followed, %0d of a scheduled class outside their own stream's window, %0d not followed across a resynchronization",
+                   window_frames, window_faults, window_unchecked));
     for (int p = 0; p < PORTS; p++)
       if (hold_early_cycles[p] != 0 || hold_late_cycles[p] != 0)
         note($sformatf("port %0d before a switch: hold early in %0d cycles, late in %0d", p,
