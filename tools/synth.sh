@@ -18,3 +18,12 @@ if ! grep -E 'FLOW-040' "$out/synth.log"; then
   echo "synth: no result line in the log"
   exit 1
 fi
+
+# Time the netlist with ideal clocks, which leaves out the buffering of layout
+gatesyn tools/synth_paths.tcl "$out/$synth_top.v" "$synth_top" "syn/$synth_top.sdc" "${lib_files[@]}" \
+  > "$out/paths.txt" 2>&1 || { echo "synth: timing of the netlist failed, see $out/paths.txt"; exit 1; }
+if ! grep -E '^worst slack ' "$out/paths.txt"; then
+  echo "synth: no worst slack in $out/paths.txt"
+  exit 1
+fi
+echo "synth: ideal-clock paths in $out/paths.txt"
