@@ -130,6 +130,19 @@ module sag_ram_sp #(
     );
 
     assign o_rdata = WIDTH'(rd);
+  end else if (DEPTH == 64 && WIDTH <= 256) begin : g_64x256
+    logic [255:0] rd;
+
+    fakeram7_64x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (256'(i_wdata)),
+        .rd_out (rd)
+    );
+
+    assign o_rdata = WIDTH'(rd);
   end else begin : g_unsupported
     $error("sag_ram_sp: no macro for this shape");
   end
