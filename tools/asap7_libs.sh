@@ -14,7 +14,7 @@ lib_files=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
 )
-for macro in fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256; do
+for macro in fakeram_256x128 fakeram_256x64 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256 fakeram7_64x256; do
   lib_files+=("$lib_dir/$macro.lib")
 done
 
