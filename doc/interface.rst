@@ -2776,7 +2776,8 @@ The servo keeps ``SYNC_SLOTS`` slots of the slave port's Sync receive times.
 Every record that the store takes (``o_grant_valid``), whether the FIFO has
 room or not, with the port ``SLAVE.PORT``, the receive direction, messageType 0
 and domainNumber ``SLAVE.DOMAIN`` is written into the table with its
-sequenceId, seconds, nanoseconds and step count. A valid slot with the same
+sequenceId, seconds, nanoseconds and step count, at the end of the cycle in
+which the store takes it. A valid slot with the same
 sequenceId is overwritten. Otherwise the slot at the write pointer is written
 and the pointer advances by one modulo ``SYNC_SLOTS``, so the oldest Sync is
 replaced. A slot is valid from its first write until the core reset or an
@@ -2864,25 +2865,30 @@ not locked. It is lost by a PI sample at or above the lock threshold, a step,
 holdover entry or servo off, and every loss while locked sets
 ``IRQ_STATUS.LOCK_LOST``. A step or holdover entry clears the run count.
 
-The holdover timer counts cycles while the servo is on. It restarts in the
-first cycle of the servo being on and in the result cycle of every sample not
-dropped. The timer is 0 in its restart cycle and counts up by one per cycle. In
-the first cycle in which it reaches ``1024 * HOLDOVER_TIMEOUT`` outside
-holdover, the servo enters holdover, sets ``IRQ_STATUS.HOLDOVER`` and restarts
-the timer. In the first cycle in which it reaches ``1024 * HOLDOVER_LIMIT`` in
-holdover, the servo sends ``o_invalidate``, sets ``IRQ_STATUS.INVALID``, stops
-the timer and stays in holdover. The next sample not dropped leaves holdover in
-its result cycle, and it steps because the time is invalid. The adjustment is
-kept throughout.
+The holdover timer counts cycles while the servo is on. It is 0 in its restart
+cycle and counts up by one per cycle. It restarts in the first cycle of the
+servo being on and in the result cycle of every sample not dropped. When the
+timer has reached ``1024 * HOLDOVER_TIMEOUT`` in a cycle n outside holdover,
+the servo is in holdover from cycle n + 1, which is the timer's restart cycle
+and the cycle of the servo's ``holdover`` event. When the timer has reached
+``1024 * HOLDOVER_LIMIT`` in a cycle m in holdover, ``o_invalidate`` and the
+``invalid`` event pulse in cycle m + 1, the timer stops, and the servo stays in
+holdover. The timer compares with the register values of the cycle, so a
+timeout written below the elapsed time takes effect at once. The result cycle
+of a sample not dropped leaves holdover and restarts the timer, and a timeout
+or limit reached in the cycle before it is ignored. A dropped sample changes
+neither. After the time went invalid, the next sample not dropped steps
+because the time is invalid. The adjustment is kept throughout.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
 Setting ``SERVO_EN`` loads the integral from the clock's adjustment in force
 (``o_adjust_in_force`` in cycle S + 1, which includes every earlier ``ADJUST``
-write), so the frequency does not move. Clearing it abandons a sample in
-progress (no result, no count), clears lock, holdover and the run count, and
-keeps the adjustment in the clock. While the servo is on, ``ADJUST`` writes are
+write), so the frequency does not move. Clearing it in setup cycle S abandons a
+sample in progress (no result, no count), clears lock, holdover and the run
+count (``o_locked`` and ``o_holdover`` low from cycle S + 2), and keeps the
+adjustment in the clock. While the servo is on, ``ADJUST`` writes are
 refused with ``SERVO_ON``. Software sets and steps are allowed with the servo
 on, and a servo step still in progress is applied after them.
 
@@ -3204,8 +3210,8 @@ Accesses that meet
 - ``STATUS`` and the counters read in cycle S show the values of cycle S. A
   sample result in S is not yet seen.
 - A ``CTRL`` write that clears ``SERVO_EN`` in setup cycle S abandons a
-  sample whose result cycle is S + 1 or later. A result in cycle S or earlier
-  is applied.
+  sample whose result cycle is S + 2 or later. A result in cycle S + 1 or
+  earlier is applied.
 - A write of 1 to an ``IRQ_STATUS`` bit in the cycle in which the core sets
   it leaves the bit set.
 
