@@ -32,7 +32,8 @@ and keeps the active lists.
    * - ``tb_qm_model``
      - class queues per port, scheduled frames held until their eligibility
        slot and discarded when not started within ``START_GUARD``, full
-       best-effort queues on demand
+       best-effort queues on demand, and best-effort frames of a class
+       dropped on demand, as when a new list schedules the class
    * - ``tb_parser_model``
      - filter requests with SFD timestamps, early, late, duplicated, on the
        wrong port, and babbling at line rate
@@ -203,6 +204,16 @@ reach it.
        new list closes, or of another class
      - ``tb_top.switch_wrap_same_class``, ``tb_top.switch_wrap_closed_class``,
        ``tb_top.switch_wrap_other_class``
+   * - A class that only the new list schedules, with a window at new slot 0
+       of port 1 and its queue full of express frames in the old list's free
+       time, and the first switch after reset to windows at slot 0 with
+       their class queued under the default gates, under full preemptable
+       queues
+     - ``tb_top.switch_new_class_head``, ``tb_top.first_switch_head_window``
+   * - A backward step of 2 to 30 us in the cycle after the boundary cycle of
+       a decided switch, with that cycle starting on the boundary or up to
+       one cycle before it
+     - ``tb_top.switch_step_back_after_boundary_cycle``
    * - Every output known after reset, in the netlist from an unknown state
      - ``tb_top.reset_outputs_known``
 
@@ -235,6 +246,16 @@ preemptable frame must start at least every 40 us from the decision threshold
 to the new list's lead and in every free stretch of 20 us or more between the
 new list's windows, none may start after the lead, and no fragment may be on
 the wire when the windows at slot 0 open.
+
+``tb_top.switch_new_class_head`` and ``tb_top.first_switch_head_window``
+require that every express frame of a class that the new list schedules and
+the old one does not, or of any class at the first switch after reset, which
+starts before the boundary also ends by it. The queue managers stop filling
+those classes and drop their best-effort frames from 100 ns before the
+boundary, so that a stream frame at slot 0 is not queued behind them. In the
+first test the stream's frame of new slot 0 must start in its window. In the
+second no stream frame can reach the first list's slot 0, because the filter
+passes none before the first switch, so the test checks the queued frames only.
 
 Seeds
 -----
@@ -292,7 +313,8 @@ drawn values that the written cases do not reach:
   boundary again, and the gates of port 1 differed from the old list there.
   The boundary swap now also waits for the compared time sample. The test
   draws its step from two cycles after the boundary cycle on, because a step
-  in the next cycle is another case, which no test of the suite covers.
+  in the next cycle is another case, which
+  ``switch_step_back_after_boundary_cycle`` covers.
 
 After both fixes, ``make regress SEEDS=4 JOBS=4 ONLY=top.s`` (the 18
 switch, step and single-stream tests of the list) passed all 72 runs on the

@@ -33,6 +33,8 @@ module tb_qm_model
   int unsigned guard_ns = 64;
   int unsigned fill_bytes[8];
   bit          keep_full[8];
+  bit          drop_best_effort[8];
+  int unsigned dropped;
   int unsigned discards;
   int unsigned late_frames;
   int unsigned skipped;
@@ -52,6 +54,7 @@ module tb_qm_model
     cycle = 0;
     next_id = 0;
     foreach (keep_full[c]) keep_full[c] = 0;
+    foreach (drop_best_effort[c]) drop_best_effort[c] = 0;
     forget_shown();
   end
 
@@ -110,10 +113,18 @@ module tb_qm_model
     fill_bytes[cls] = bytes;
   endfunction
 
+  // Stop filling a class and drop its best-effort frames, as for a class that a new list
+  // schedules. A head that was shown is withdrawn and removed two cycles later, like a discard.
+  function automatic void flush_best_effort(int cls);
+    keep_full[cls] = 0;
+    drop_best_effort[cls] = 1;
+  endfunction
+
   function automatic void clear();
     foreach (queues[c]) queues[c].delete();
     held.delete();
     foreach (keep_full[c]) keep_full[c] = 0;
+    foreach (drop_best_effort[c]) drop_best_effort[c] = 0;
     forget_shown();
   endfunction
 
@@ -146,6 +157,18 @@ module tb_qm_model
     foreach (shown_id[c]) begin
       shown_id_2[c] = shown_id_1[c];
       shown_id_1[c] = shown_id[c];
+    end
+
+    // Drop best-effort frames of a flushed class once no pop can take them
+    for (int c = 0; c < 8; c++) begin
+      if (!drop_best_effort[c]) continue;
+      for (int i = queues[c].size() - 1; i >= 0; i--) begin
+        if (queues[c][i].scheduled || queues[c][i].id == shown_id_1[c]
+            || queues[c][i].id == shown_id_2[c])
+          continue;
+        queues[c].delete(i);
+        dropped++;
+      end
     end
 
     for (int i = held.size() - 1; i >= 0; i--) begin
@@ -182,8 +205,9 @@ module tb_qm_model
   always @(negedge i_clk) begin
     for (int c = 0; c < 8; c++) begin
       automatic bit present = queues[c].size() > 0;
-      automatic bit withdrawn = present && queues[c][0].scheduled
-          && cycle - queues[c][0].ready_cycle > longint'(int'(guard_ns * 1000 / 1876) - 2);
+      automatic bit withdrawn = present && (queues[c][0].scheduled
+          ? cycle - queues[c][0].ready_cycle > longint'(int'(guard_ns * 1000 / 1876) - 2)
+          : drop_best_effort[c]);
       o_q_valid[c] <= present && !withdrawn;
       o_q_len[c] <= present ? BYTES_W'(queues[c][0].bytes) : '0;
       shown_id[c] = (present && !withdrawn) ? queues[c][0].id : -1;

@@ -211,6 +211,7 @@ module tb_top #(
   `include "switch_fault_tests.svh"
   `include "random_tests.svh"
   `include "boundary_tests.svh"
+  `include "switch_head_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -248,6 +249,7 @@ module tb_top #(
     if (!found) switch_fault_dispatch(test_name, found);
     if (!found) random_dispatch(test_name, found);
     if (!found) boundary_dispatch(test_name, found);
+    if (!found) switch_head_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
