@@ -187,28 +187,20 @@ FRER unit
 
    * - Item
      - Reason
-   * - Coverage, proofs and layout of ``sag_frer_top``
+   * - Coverage and proofs of ``sag_frer_top``
      - Not built yet. ``make coverage`` runs the FRER testbenches and counts
-       their RTL lines, but no FRER figure is held against the target, no
-       FRER property is proved in ``make formal``, and ``make pnr`` lays out
-       ``sag_top`` only.
-   * - Four of the 30 FRER mutant rows waived
-     - M38, M39, M60 and M61 are proved equivalent to the design by
-       ``dv/mutants/equiv``, so no test can catch them, and the waivers pass
-       the limit of two for the draw. Each is redundant logic (a zero padding
-       cut on assignment, a read default that a refusal replaces, and a mask
-       of all ones at 8 ports).
+       their RTL lines, but no FRER figure is held against the target, and no
+       FRER property is proved in ``make formal``.
    * - The sweep's no-overrun assertion assumes the ports' rate
      - The assertion in ``sag_frer_sweep`` holds while no channel brings more
        than one request per 358 cycles. A testbench that sends faster with
        ticks running can fire it although no request is lost, so the tests
        that do so keep the traffic away from the sweeps.
-   * - Timing margin of the FRER top
-     - Synthesis at the slow corner meets 533 MHz by its layout estimate with
-       6 ps to spare, while its ideal-clock report, which leaves out the
-       buffering of layout, shows -35.9 ps from the arbiter's occupancy to the
-       sweep's handle and -5.0 ps on the latent difference of the datapath
-       (``make synth``).
-   * - No register gives ``PORTS`` or ``STREAMS``
-     - Software must know the size to choose legal ``PATHS`` values and
-       handles.
+   * - Ideal-clock margin of the FRER top depends on the build
+     - Synthesis trades spare time for area, so the worst slack of its
+       ideal-clock report (``paths.txt`` of ``make synth``) moves between
+       builds of nearly the same RTL. The build on main ends with +21.0 ps on
+       the latent difference, while a build without the ``SIZES`` register
+       ended with -35.9 ps from the arbiter's occupancy to the sweep's handle.
+       The layout of ``make pnr TOP=sag_frer_top`` meets setup with 235.7 ps
+       to spare at WC.
