@@ -165,15 +165,17 @@ which installs what the checks use and runs `make lint`, `make elab`,
 | `make synth` | full-size synthesis of both tops at the slow corner |
 | `make io-paths` | synthesis, then a timing report that must find no path from an input port to an output port and no output driven by logic |
 | `make equiv` | proof that the full-size synthesized netlist equals the RTL, with the RAM macros compared at their pins |
-| `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL |
+| `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL, for `sag_top` or, with `TOP=sag_frer_top` (`make pnr-frer`), for the FRER unit |
 
 `.ci/run` runs coverage in one lane and the other checks in a second lane at
 the same time, each with a job per core, so the lane that ends last keeps
 every core. On commit 57ebae4 it took 26 minutes on eight cores with 179
 CPU-minutes. It took more than 100 minutes on two cores, which is
 listed in [doc/known_issues.rst](doc/known_issues.rst). `make pnr` lays out
-the whole block at full size. It takes longer than the continuous integration
-allows on two cores, so it runs outside it, as do `make model`,
+the whole block at full size, and `make pnr TOP=sag_frer_top` the whole FRER
+unit at full size, each from `pnr/config.mk` and its own SDC in `pnr/`. The
+layout of `sag_top` takes longer than the continuous integration
+allows on two cores, so both run outside it, as do `make model`,
 `make regress`, `make synth`, `make io-paths` and `make equiv`.
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
@@ -223,11 +225,17 @@ on main.
 | Sweep of 256 streams from its tick, at that load | 4,096 cycles | 554 cycles, 581 at `TICK_CYCLES` 4,096, no overrun | `make test`, `tb_frer_top.frer_perf` |
 | Largest latency and ready low with every channel and a command on one stream, back to back | 88 and 80 cycles (specified bound) | 79 and 71 cycles | `make test`, `tb_frer_top.frer_arb_turn` |
 | Channels ready after reset | 300 cycles | 256 cycles | `make test`, `tb_frer_top.frer_reset_midtraffic` |
-| Synthesis, full size, slow corner | no negative slack | met with 12 ps to spare (layout estimate) | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 18,921 cells, 7,458 registers, 3 macros | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 31 ps to spare (layout estimate), worst ideal-clock slack +21.0 ps | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 15,765 cells, 5,871 registers, 3 macros | `make synth` |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +235.7 ps, TNS 0 | `make pnr TOP=sag_frer_top` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.6 ps at BC, +32.1 ps at WC | `make pnr TOP=sag_frer_top` |
+| Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr TOP=sag_frer_top` |
+| Layout size | | 21,292 cells and 3 macros in a 23,785 um2 core, 41.3 % used | `make pnr TOP=sag_frer_top` |
+| Routed netlist equal to the RTL | proved | proved (17,983 cells) in 7 s | `make pnr TOP=sag_frer_top` |
+| Synthesized netlist tests | pass | `tb_frer_top.frer_first_frame` from random registers and `tb_frer_top.frer_reset_outputs_known` from X pass | `make pnr TOP=sag_frer_top` |
 | Pipeline model (2 channels, 2 streams, command and sweep, full depth) | no error | 1,295,500 states, no error | `make model` |
 | Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
-| FRER mutants killed (rows M33 to M62) | 30, at most two waived | 26 killed, 4 waived as proved equivalent | `make mutants` |
+| FRER mutants killed (rows M33 to M59 and M62 to M64) | 30, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants` |
 
 ## Known issues
 
