@@ -374,6 +374,34 @@ outputs are defined only then. The test reads registers and a descriptor
 word and waits for time synchronization, so that each of them is sampled. It
 also runs in RTL in ``make test``.
 
+``make pnr TOP=sag_frer_top`` runs two tests of the FRER testbench on the
+FRER netlist in the same way, from ``dv/frer/files_gate.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start state
+     - What it shows
+   * - ``tb_frer_top.frer_first_frame``
+     - random registers, as in ``make test``
+     - first frames of a vector and a match stream, before and after a reset,
+       checked by the monitors and the reference model
+   * - ``tb_frer_top.frer_reset_outputs_known``
+     - every register and RAM unknown (X)
+     - the reset values of the specification, and no output of
+       ``sag_frer_top`` holding X or Z in any cycle after reset
+
+``frer_reset_outputs_known`` checks from the first clock edge in reset that
+``o_pready``, ``o_pslverr``, ``o_irq``, every ``o_req_ready`` and every
+``o_rsp_valid`` are low and every other output is known. From the release of
+reset on it checks every output, data outputs included, in every cycle. It
+reads every register against its reset value in the register map, and reads
+back the first and the last stream against the state that the
+initialisation walk leaves. The log says whether the outputs were unknown
+before the first edge in reset, which shows that the run started from X. It
+also runs in RTL in ``make test``.
+
 Layout
 ------
 
@@ -390,6 +418,13 @@ clock period and the separate minimum and maximum port delays are the
 synthesis values. The whole block is laid out at full size, and no unit or
 reduced size is laid out separately. The run on the RTL on main took 19 min
 17 s on eight threads of a machine busy with other jobs.
+
+``make pnr TOP=sag_frer_top`` (or ``make pnr-frer``) does the same for the
+whole FRER unit at full size, with the same settings, which pick the FRER
+macros by the top's name, and the constraints ``pnr/sag_frer_top.sdc``, which
+hold the clock, uncertainty and port delays of ``pnr/sag_top.sdc``. Its
+build folder is ``$(BUILD)/pnr_frer``. The run on commit dcfa626 took 69 s
+with four layout threads and two synthesis threads.
 
 Proofs and planted faults
 -------------------------
@@ -649,6 +684,9 @@ smoke set of six tests.
        on one stream
    * - ``frer_random``
      - random streams, modes, algorithms, paths and commands on seeds 1 to 3
+   * - ``frer_reset_outputs_known``
+     - the reset values of the outputs, registers and streams, also run on
+       the netlist from X (see Netlist tests)
 
 ``tb_frer_recover`` runs the recovery datapath alone against the same model
 on random and directed operation sequences, at 8 and at 2 ports.
@@ -657,5 +695,5 @@ model of their own.
 
 ``make model`` checks the two Murphi models of ``model/`` (see
 ``model/README.rst``). It runs outside CI, because it needs the rumur package
-and several minutes. The FRER rows of the mutant table are M33 to M62.
-Coverage, proofs and layout of the FRER top are not run yet.
+and several minutes. The FRER rows of the mutant table are M33 to M59 and
+M62 to M64. Coverage and proofs of the FRER top are not run yet.
