@@ -96,6 +96,8 @@ module sag_ptp_tsu
   logic        [        SLOTS-1:0]                  slot_pick;
   logic                                             fresh_match;
   logic                                             fresh_store;
+  logic                                             fresh_push;
+  logic                                             fresh_older;
   logic                                             pair;
   logic                                             pair_from_slot;
   logic                                             pair_fresh;
@@ -104,6 +106,8 @@ module sag_ptp_tsu
   logic                                             timed_out;
   logic                                             waiting_nxt;
   logic        [        SLOTS-1:0]                  slot_keep;
+  logic        [        SLOTS-1:0]                  slot_evict;
+  logic        [        SLOTS-1:0]                  slot_live;
   logic        [        SLOTS-1:0]                  slot_oldest;
   logic        [        SLOTS-1:0]                  slot_free;
   logic        [        SLOTS-1:0]                  slot_write;
@@ -160,27 +164,46 @@ module sag_ptp_tsu
   assign judge    = accept && !i_quiet;
   assign ahead    = distance != '0 && !distance[EVENT_NUM_W-1];
 
+  // Enter a capture first, dropping the oldest from a full list
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic earlier;
+      earlier = 1'b0;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (t != s && slot_valid_r[t] && slot_before_r[t][s]) begin
+          earlier = 1'b1;
+        end
+      end
+      slot_oldest[s] = slot_valid_r[s] && !earlier;
+    end
+  end
+
+  assign fresh_push = i_event && !i_quiet && !waiting_r;
+  assign list_full  = &slot_valid_r;
+  assign slot_evict = (fresh_push && list_full) ? slot_oldest : '0;
+  assign slot_live  = slot_valid_r & ~slot_evict;
+
+  // Compare the list with the report number
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic [EVENT_NUM_W-1:0] age;
       age           = report.event_num - slot_num_r[s];
-      slot_older[s] = slot_valid_r[s] && age != '0 && !age[EVENT_NUM_W-1];
-      slot_match[s] = slot_valid_r[s] && slot_num_r[s] == report.event_num;
+      slot_older[s] = slot_live[s] && age != '0 && !age[EVENT_NUM_W-1];
+      slot_match[s] = slot_live[s] && slot_num_r[s] == report.event_num;
     end
   end
 
   // Pick the oldest capture of the matching number
   always_comb begin
-    slot_pick = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      logic earlier_match;
-      earlier_match = 1'b0;
+      logic earlier;
+      earlier = 1'b0;
       for (int t = 0; t < SLOTS; t++) begin
         if (t != s && slot_match[t] && slot_before_r[t][s]) begin
-          earlier_match = 1'b1;
+          earlier = 1'b1;
         end
       end
-      slot_pick[s] = slot_match[s] && !earlier_match;
+      slot_pick[s] = slot_match[s] && !earlier;
     end
   end
 
@@ -194,56 +217,41 @@ module sag_ptp_tsu
       || (judge && !ahead && !pair);
   assign waiting_nxt = judge ? ahead : waiting_r && !i_quiet && !pair_fresh && !timed_out;
 
-  // Drop older captures when judged, and a capture of another number while a report waits
-  assign fresh_missed = i_event && !i_quiet && !fresh_match && (waiting_r || (judge && ahead));
-  assign fresh_store = i_event && !i_quiet && !pair_fresh && !fresh_missed;
+  // Drop the captures older than a judged report, and one of another number while a report waits
+  assign fresh_missed = i_event && !i_quiet && !fresh_match && waiting_r;
+  assign fresh_older = fresh_push && judge && ahead;
+  assign fresh_store = fresh_push && !pair_fresh && !fresh_older;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_keep[s] = slot_valid_r[s] && !i_quiet
+      slot_keep[s] = slot_live[s] && !i_quiet
           && !(judge && (slot_older[s] || (!ahead && slot_pick[s])));
     end
   end
 
-  // Find the oldest kept capture and a free slot for the new one
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      logic earlier_kept;
-      earlier_kept = 1'b0;
-      for (int t = 0; t < SLOTS; t++) begin
-        if (t != s && slot_keep[t] && slot_before_r[t][s]) begin
-          earlier_kept = 1'b1;
-        end
-      end
-      slot_oldest[s] = slot_keep[s] && !earlier_kept;
-    end
-  end
-
-  assign list_full = &slot_keep;
-
+  // Write a new capture into the slot it evicts or the first free one
   always_comb begin
     slot_free = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (!slot_keep[s]) begin
+      if (!slot_valid_r[s]) begin
         slot_free    = '0;
         slot_free[s] = 1'b1;
       end
     end
     slot_write = '0;
     if (fresh_store) begin
-      slot_write = list_full ? slot_oldest : slot_free;
+      slot_write = list_full ? slot_evict : slot_free;
     end
   end
 
   // Count the captures that leave without a report
   always_comb begin
-    capture_drops = '0;
+    capture_drops = DROP_W'(fresh_missed) + DROP_W'(fresh_older) + DROP_W'(slot_evict != '0);
     if (judge) begin
       for (int s = 0; s < SLOTS; s++) begin
         capture_drops = capture_drops + DROP_W'(slot_older[s]);
       end
     end
-    capture_drops = capture_drops + DROP_W'(fresh_missed) + DROP_W'(fresh_store && list_full);
   end
 
   // Update the capture list
