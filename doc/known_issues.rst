@@ -177,6 +177,12 @@ Weaknesses
        ``-Wall`` (width and blocking-assignment warnings in test code).
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
+   * - Ideal-clock report of ``sag_top``
+     - ``paths.txt`` of ``make synth`` gives -423.4 ps on the change register
+       of GCL lane 0, through nets of fan-out 108 and 121 that synthesis
+       leaves to layout to buffer and that the report times unbuffered. The
+       layout estimate of synthesis meets with 23 ps to spare, and
+       ``make pnr`` with 117.4 ps at WC.
 
 FRER unit
 ---------
