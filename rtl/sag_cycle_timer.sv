@@ -106,16 +106,16 @@ module sag_cycle_timer
   end
 
   // Take the differences to the previous sample
-  logic signed [30:0] dns2_r;
-  logic        [24:0] dlo2_r;
-  logic        [23:0] dhi2_r;
+  logic signed [30:0] ns_diff2_r;
+  logic        [24:0] sec_low_diff2_r;
+  logic        [23:0] sec_high_diff2_r;
   logic               valid2_r;
   logic               rise2_r;
 
   always_ff @(posedge i_clk) begin
-    dns2_r <= $signed({1'b0, ns1_r}) - $signed({1'b0, ns0_r});
-    dlo2_r <= {1'b0, sec1_r[23:0]} - {1'b0, sec0_r[23:0]};
-    dhi2_r <= sec1_r[47:24] - sec0_r[47:24];
+    ns_diff2_r <= $signed({1'b0, ns1_r}) - $signed({1'b0, ns0_r});
+    sec_low_diff2_r <= {1'b0, sec1_r[23:0]} - {1'b0, sec0_r[23:0]};
+    sec_high_diff2_r <= sec1_r[47:24] - sec0_r[47:24];
   end
 
   always_ff @(posedge i_clk) begin
@@ -131,17 +131,18 @@ module sag_cycle_timer
   // Classify the seconds change and form the rollover increment
   logic               same3_r;
   logic               next3_r;
-  logic signed [30:0] dns3_r;
-  logic signed [30:0] dnsw3_r;
+  logic signed [30:0] ns_diff3_r;
+  logic signed [30:0] ns_diff_wrap3_r;
   logic               valid3_r;
   logic               rise3_r;
 
   always_ff @(posedge i_clk) begin
-    same3_r <= (dlo2_r == '0) && (dhi2_r == '0);
-    next3_r <= (dlo2_r[23:0] == 24'd1)
-        && ((!dlo2_r[24] && dhi2_r == 24'd0) || (dlo2_r[24] && dhi2_r == 24'd1));
-    dns3_r <= dns2_r;
-    dnsw3_r <= dns2_r + $signed({1'b0, NS_SEC});
+    same3_r <= (sec_low_diff2_r == '0) && (sec_high_diff2_r == '0);
+    next3_r <= (sec_low_diff2_r[23:0] == 24'd1)
+        && ((!sec_low_diff2_r[24] && sec_high_diff2_r == 24'd0)
+        || (sec_low_diff2_r[24] && sec_high_diff2_r == 24'd1));
+    ns_diff3_r <= ns_diff2_r;
+    ns_diff_wrap3_r <= ns_diff2_r + $signed({1'b0, NS_SEC});
   end
 
   always_ff @(posedge i_clk) begin
@@ -159,7 +160,7 @@ module sag_cycle_timer
   // The extrapolated position is the first whole ns at or after the fractional time, so an
   // edge lands in the cycle that holds it and the time until close never exceeds the exact
   // one. The fraction restarts at all ones on valid time, which turns the truncating sum
-  // into a ceiling, and frac4_nz marks a cycle whose time has a fraction.
+  // into a ceiling, and fraction4 marks a cycle whose time has a fraction.
   logic signed [30:0] inc_full;
   logic               in_range;
   logic        [24:0] frac_sum;
@@ -169,12 +170,12 @@ module sag_cycle_timer
   logic               step4_r;
   logic               rise4_r;
   logic               valid4_r;
-  logic               frac4_nz;
+  logic               fraction4;
 
-  assign frac4_nz = (frac_r != '1);
+  assign fraction4 = (frac_r != '1);
 
   always_comb begin
-    inc_full = same3_r ? dns3_r : dnsw3_r;
+    inc_full = same3_r ? ns_diff3_r : ns_diff_wrap3_r;
     in_range = (same3_r || next3_r) && !inc_full[30] && (inc_full[29:8] == '0)
         && (inc_full[7:0] >= i_inc_min) && (inc_full[7:0] <= i_inc_max);
     frac_sum = {1'b0, frac_r} + {1'b0, i_nominal_inc[23:0]};
@@ -204,9 +205,9 @@ module sag_cycle_timer
   end
 
   // Count invalid samples for holdover
-  logic [31:0] ho_cnt_r;
-  logic        ho_past_r;
-  logic        ho_in_r;
+  logic [31:0] holdover_count_r;
+  logic        holdover_past_r;
+  logic        holdover_in_r;
   logic        valid5_r;
   logic        valid6_r;
   logic        seen_r;
@@ -222,32 +223,32 @@ module sag_cycle_timer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ho_cnt_r  <= '0;
-      ho_past_r <= 1'b0;
-      ho_in_r   <= 1'b0;
-      valid5_r  <= 1'b0;
-      valid6_r  <= 1'b0;
+      holdover_count_r <= '0;
+      holdover_past_r <= 1'b0;
+      holdover_in_r <= 1'b0;
+      valid5_r <= 1'b0;
+      valid6_r <= 1'b0;
     end else begin
       if (valid3_r) begin
-        ho_cnt_r <= '0;
-      end else if (ho_cnt_r != '1) begin
-        ho_cnt_r <= ho_cnt_r + 32'd1;
+        holdover_count_r <= '0;
+      end else if (holdover_count_r != '1) begin
+        holdover_count_r <= holdover_count_r + 32'd1;
       end
-      ho_past_r <= seen_r && !valid4_r && (ho_cnt_r > i_holdover);
-      ho_in_r   <= seen_r && !valid4_r && (ho_cnt_r <= i_holdover);
-      valid5_r  <= valid4_r;
-      valid6_r  <= valid5_r;
+      holdover_past_r <= seen_r && !valid4_r && (holdover_count_r > i_holdover);
+      holdover_in_r <= seen_r && !valid4_r && (holdover_count_r <= i_holdover);
+      valid5_r <= valid4_r;
+      valid6_r <= valid5_r;
     end
   end
 
   // Reduce ns minus base to the hypercycle position, two quotient bits per stage
   logic [29:0] base_r;
   logic [29:0] base_c_r;
-  logic [29:0] pa2_r;
-  logic [29:0] pa3_r;
-  logic [29:0] pa4_r;
-  logic [29:0] pa5_r;
-  logic [29:0] pa6_r;
+  logic [29:0] position2_r;
+  logic [29:0] position3_r;
+  logic [29:0] position4_r;
+  logic [29:0] position5_r;
+  logic [29:0] position6_r;
 
   function automatic logic [29:0] reduce4(input logic [29:0] x, input logic [29:0] k);
     logic [30:0] d1;
@@ -269,11 +270,11 @@ module sag_cycle_timer
     base_r   <= i_base_ns;
     base_c_r <= NS_SEC - i_base_ns;
     diff = {1'b0, ns1_r} - {1'b0, base_r};
-    pa2_r <= diff[30] ? (ns1_r + base_c_r) : diff[29:0];
-    pa3_r <= reduce4(pa2_r, K5);
-    pa4_r <= reduce4(pa3_r, K3);
-    pa5_r <= reduce4(pa4_r, K1);
-    pa6_r <= (pa5_r >= K0) ? (pa5_r - K0) : pa5_r;
+    position2_r <= diff[30] ? (ns1_r + base_c_r) : diff[29:0];
+    position3_r <= reduce4(position2_r, K5);
+    position4_r <= reduce4(position3_r, K3);
+    position5_r <= reduce4(position4_r, K1);
+    position6_r <= (position5_r >= K0) ? (position5_r - K0) : position5_r;
   end
 
   // Delay the sample alongside the reduction
@@ -353,8 +354,8 @@ module sag_cycle_timer
   logic [POS_W-1:0] pt_r;
   logic             track_r;
   logic [      7:0] inc5_r;
-  logic             nz5_r;
-  logic             nz6_r;
+  logic             fraction5_r;
+  logic             fraction6_r;
   logic [  POS_W:0] ninc5_r;
   logic             bad5_r;
   logic             exact_r;
@@ -364,22 +365,22 @@ module sag_cycle_timer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inc5_r  <= '0;
-      nz5_r   <= 1'b0;
-      nz6_r   <= 1'b0;
+      inc5_r <= '0;
+      fraction5_r <= 1'b0;
+      fraction6_r <= 1'b0;
       ninc5_r <= CYCLE;
-      bad5_r  <= 1'b0;
+      bad5_r <= 1'b0;
     end else begin
-      inc5_r  <= inc4_r;
-      bad5_r  <= step4_r || rise4_r;
-      nz5_r   <= frac4_nz;
-      nz6_r   <= nz5_r;
+      inc5_r <= inc4_r;
+      bad5_r <= step4_r || rise4_r;
+      fraction5_r <= fraction4;
+      fraction6_r <= fraction5_r;
       ninc5_r <= CYCLE - {16'd0, inc4_r};
     end
   end
 
   always_comb begin
-    pt_base = snap ? pa6_r[POS_W-1:0] : pt_r;
+    pt_base = snap ? position6_r[POS_W-1:0] : pt_r;
     pt_sum  = {1'b0, pt_base} + {16'd0, inc5_r};
     pt_wrap = {2'b00, pt_base} - {1'b0, ninc5_r};
   end
@@ -415,79 +416,81 @@ module sag_cycle_timer
     CS_NS,
     CS_LO,
     CS_HI
-  } cs_e;
+  } start_state_e;
 
-  cs_e                cs_r;
-  logic signed [31:0] cs_ns_r;
-  logic        [29:0] cs_fix_r;
-  logic               cs_inc_r;
-  logic               cs_dec_r;
-  logic        [24:0] cs_lo_r;
-  logic        [47:0] cs_sec_r;
-  logic               cs_pend_r;
-  logic               cs_snap_r;
-  logic        [29:0] start_ns_r;
-  logic        [47:0] start_sec_r;
-  logic               start_ok_r;
-  logic               wrap_now;
+  start_state_e        start_state_r;
+  logic signed  [31:0] start_ns_sum_r;
+  logic         [29:0] start_ns_next_r;
+  logic                start_carry_r;
+  logic                start_borrow_r;
+  logic         [24:0] start_sec_low_r;
+  logic         [47:0] start_sec_base_r;
+  logic                start_pending_r;
+  logic                start_snapped_r;
+  logic         [29:0] start_ns_r;
+  logic         [47:0] start_sec_r;
+  logic                start_ok_r;
+  logic                wrap_now;
 
   assign wrap_now = !pt_wrap[POS_W+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cs_r       <= CS_IDLE;
-      cs_pend_r  <= 1'b0;
-      cs_snap_r  <= 1'b0;
-      start_ok_r <= 1'b0;
+      start_state_r   <= CS_IDLE;
+      start_pending_r <= 1'b0;
+      start_snapped_r <= 1'b0;
+      start_ok_r      <= 1'b0;
     end else if (snap) begin
-      cs_r       <= CS_NS;
-      cs_ns_r    <= $signed({2'b00, ns_dl_r[4]}) - $signed({9'd0, pa6_r[POS_W-1:0]});
-      cs_sec_r   <= sec_dl_r[4];
-      cs_pend_r  <= wrap_now;
-      cs_snap_r  <= 1'b1;
-      start_ok_r <= 1'b0;
+      start_state_r    <= CS_NS;
+      start_ns_sum_r   <= $signed({2'b00, ns_dl_r[4]}) - $signed({9'd0, position6_r[POS_W-1:0]});
+      start_sec_base_r <= sec_dl_r[4];
+      start_pending_r  <= wrap_now;
+      start_snapped_r  <= 1'b1;
+      start_ok_r       <= 1'b0;
     end else begin
-      if (wrap_now && cs_r != CS_IDLE) begin
-        cs_pend_r <= 1'b1;
+      if (wrap_now && start_state_r != CS_IDLE) begin
+        start_pending_r <= 1'b1;
       end
-      unique case (cs_r)
+      unique case (start_state_r)
         CS_IDLE: begin
-          if (wrap_now || cs_pend_r) begin
-            cs_r      <= CS_NS;
-            cs_ns_r   <= $signed({2'b00, start_ns_r}) + $signed({2'b00, K0});
-            cs_sec_r  <= start_sec_r;
-            cs_pend_r <= 1'b0;
-            cs_snap_r <= 1'b0;
+          if (wrap_now || start_pending_r) begin
+            start_state_r    <= CS_NS;
+            start_ns_sum_r   <= $signed({2'b00, start_ns_r}) + $signed({2'b00, K0});
+            start_sec_base_r <= start_sec_r;
+            start_pending_r  <= 1'b0;
+            start_snapped_r  <= 1'b0;
           end
         end
         CS_NS: begin
           logic ge_sec;
-          ge_sec = cs_ns_r >= $signed({2'b00, NS_SEC});
-          cs_inc_r <= ge_sec;
-          cs_dec_r <= cs_ns_r[31];
-          if (cs_ns_r[31]) begin
-            cs_fix_r <= cs_ns_r[29:0] + NS_SEC;
+          ge_sec = start_ns_sum_r >= $signed({2'b00, NS_SEC});
+          start_carry_r  <= ge_sec;
+          start_borrow_r <= start_ns_sum_r[31];
+          if (start_ns_sum_r[31]) begin
+            start_ns_next_r <= start_ns_sum_r[29:0] + NS_SEC;
           end else if (ge_sec) begin
-            cs_fix_r <= cs_ns_r[29:0] - NS_SEC;
+            start_ns_next_r <= start_ns_sum_r[29:0] - NS_SEC;
           end else begin
-            cs_fix_r <= cs_ns_r[29:0];
+            start_ns_next_r <= start_ns_sum_r[29:0];
           end
-          cs_r <= CS_LO;
+          start_state_r <= CS_LO;
         end
         CS_LO: begin
-          cs_lo_r <= {1'b0, cs_sec_r[23:0]} + {24'd0, cs_inc_r} - {24'd0, cs_dec_r};
-          cs_r    <= CS_HI;
+          start_sec_low_r <= {1'b0, start_sec_base_r[23:0]} + {24'd0, start_carry_r}
+              - {24'd0, start_borrow_r};
+          start_state_r <= CS_HI;
         end
         default: begin
-          start_ns_r <= cs_fix_r;
+          start_ns_r <= start_ns_next_r;
           start_sec_r <= {
-            cs_sec_r[47:24] + {23'd0, cs_inc_r && cs_lo_r[24]} - {23'd0, cs_dec_r && cs_lo_r[24]},
-            cs_lo_r[23:0]
+            start_sec_base_r[47:24] + {23'd0, start_carry_r && start_sec_low_r[24]}
+                - {23'd0, start_borrow_r && start_sec_low_r[24]},
+            start_sec_low_r[23:0]
           };
-          cs_r <= CS_IDLE;
+          start_state_r <= CS_IDLE;
 
           // A wrap before the first snap leaves the start unknown
-          if (cs_snap_r) begin
+          if (start_snapped_r) begin
             start_ok_r <= 1'b1;
           end
         end
@@ -496,7 +499,7 @@ module sag_cycle_timer
   end
 
   assign o_cycle_start    = '{sec: start_sec_r, ns: start_ns_r};
-  assign o_cycle_start_ok = start_ok_r && cs_r == CS_IDLE;
+  assign o_cycle_start_ok = start_ok_r && start_state_r == CS_IDLE;
 
   // Register the values of the next output cycle
   //
@@ -515,7 +518,7 @@ module sag_cycle_timer
       floor1_r        <= '0;
     end else begin
       logic [POS_W:0] to_bnd;
-      if (!nz6_r) begin
+      if (!fraction6_r) begin
         floor1_r <= pt_base;
       end else if (pt_base == '0) begin
         floor1_r <= POS_W'(CYCLE - 1'b1);
@@ -550,7 +553,7 @@ module sag_cycle_timer
     end else begin
       o_seek <= snap;
       if (snap) begin
-        o_seek_pos <= pa6_r[POS_W-1:0];
+        o_seek_pos <= position6_r[POS_W-1:0];
         o_trav     <= {8'd0, inc5_r};
       end else if (o_trav < 16'hFF00) begin
         o_trav <= o_trav + {8'd0, inc5_r};
@@ -560,7 +563,7 @@ module sag_cycle_timer
 
   // Align safe, holdover and sync status to the output cycle
   logic [1:0] safe_dly_r;
-  logic [1:0] ho_dly_r;
+  logic [1:0] holdover_dly_r;
   logic [1:0] live_dly_r;
   logic       safe_r;
   logic       resync_busy;
@@ -571,19 +574,19 @@ module sag_cycle_timer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      safe_r     <= 1'b0;
-      safe_dly_r <= '0;
-      ho_dly_r   <= '0;
-      live_dly_r <= '0;
+      safe_r         <= 1'b0;
+      safe_dly_r     <= '0;
+      holdover_dly_r <= '0;
+      live_dly_r     <= '0;
     end else begin
-      if (ho_past_r) begin
+      if (holdover_past_r) begin
         safe_r <= 1'b1;
       end else if (valid5_r && !resync_busy) begin
         safe_r <= 1'b0;
       end
-      safe_dly_r <= {safe_dly_r[0], safe_r || ho_past_r};
-      ho_dly_r   <= {ho_dly_r[0], ho_in_r};
-      live_dly_r <= {live_dly_r[0], valid5_r || ho_in_r};
+      safe_dly_r <= {safe_dly_r[0], safe_r || holdover_past_r};
+      holdover_dly_r <= {holdover_dly_r[0], holdover_in_r};
+      live_dly_r <= {live_dly_r[0], valid5_r || holdover_in_r};
     end
   end
 
@@ -601,7 +604,7 @@ module sag_cycle_timer
     end else begin
       o_safe           <= safe_dly_r[1];
       o_safe_enter     <= safe_dly_r[1] && !o_safe;
-      o_holdover       <= ho_dly_r[1];
+      o_holdover       <= holdover_dly_r[1];
       o_synced         <= !resync_busy && live_dly_r[1];
       o_cur_slot       <= o_next_pos[POS_W-1:8];
       o_cur_slot_valid <= !resync_busy && live_dly_r[1] && !safe_dly_r[1] && o_next_track;
@@ -614,16 +617,17 @@ module sag_cycle_timer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pt_r < CYCLE[POS_W-1:0]);
 
   // Reduction chain ends below one hypercycle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid6_r |-> pa6_r < 30'(CYCLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid6_r |-> position6_r < 30'(CYCLE));
 
   // Seek request only while synchronizing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seek |-> rs_r == RS_SEEK);
 
   // Holdover and safe state only follow valid time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ho_in_r || ho_past_r) |-> seen_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (holdover_in_r || holdover_past_r) |-> seen_r);
 
   // Valid time carries no fraction
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> !frac4_nz);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> !fraction4);
 
   // Hypercycle start stays on a boundary
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cycle_start_ok |-> o_cycle_start.ns < NS_SEC);

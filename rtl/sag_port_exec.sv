@@ -74,121 +74,121 @@ module sag_port_exec
   ex_mode_e                   mode_r;
   logic                       act_r;
   logic       [GCL_CNT_W-1:0] count_r;
-  gcl_entry_t                 cur_r;
-  gcl_entry_t                 n1_r;
-  gcl_entry_t                 n2_r;
-  gcl_entry_t                 n3_r;
-  logic       [          7:0] idx1_r;
-  logic       [          7:0] idx2_r;
-  logic       [          7:0] idx3_r;
-  logic                       v1_r;
-  logic                       v2_r;
-  logic                       v3_r;
+  gcl_entry_t                 current_r;
+  gcl_entry_t                 next_r;
+  gcl_entry_t                 second_r;
+  gcl_entry_t                 third_r;
+  logic       [          7:0] next_index_r;
+  logic       [          7:0] second_index_r;
+  logic       [          7:0] third_index_r;
+  logic                       next_valid_r;
+  logic                       second_valid_r;
+  logic                       third_valid_r;
 
   function automatic logic [7:0] next_idx(input logic [7:0] i, input logic [GCL_CNT_W-1:0] c);
     return ({1'b0, i} == c - GCL_CNT_W'(1)) ? 8'd0 : i + 8'd1;
   endfunction
 
   // New list preparation
-  gcl_entry_t                 ne0_r;
-  gcl_entry_t                 ne1_r;
-  gcl_entry_t                 ne2_r;
-  gcl_entry_t                 ne3_r;
-  logic       [GCL_CNT_W-1:0] ncount_r;
-  logic       [      POS_W:0] ne1_eff_r;
-  pre_a_t                     new_a_r;
-  pre_c_t                     new_c_r;
-  grp_t                       new_bs_r;
-  grp_t                       new_bo_r;
-  logic       [         16:0] y_s_r;
-  logic       [         16:0] y_o_r;
-  logic       [         15:0] cs_sw;
-  logic       [         15:0] co_sw;
-  logic       [         15:0] cs_pre;
-  logic       [         15:0] co_pre;
-  logic                       new_hold;
-  logic                       lead_done;
+  gcl_entry_t                     new_entry0_r;
+  gcl_entry_t                     new_entry1_r;
+  gcl_entry_t                     new_entry2_r;
+  gcl_entry_t                     new_entry3_r;
+  logic           [GCL_CNT_W-1:0] new_count_r;
+  logic           [      POS_W:0] new_entry0_length_r;
+  window_t                        new_window_r;
+  limits_t                        new_limits_r;
+  close_offsets_t                 new_offsets_sched_r;
+  close_offsets_t                 new_offsets_other_r;
+  logic           [         16:0] extend_sched_r;
+  logic           [         16:0] extend_other_r;
+  logic           [         15:0] close_sched_swap;
+  logic           [         15:0] close_other_swap;
+  logic           [         15:0] close_sched_cap;
+  logic           [         15:0] close_other_cap;
+  logic                           new_hold;
+  logic                           lead_done;
 
   sag_port_exec_switch u_switch (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_sched        (i_sched),
-      .i_new_sched    (i_new_sched),
-      .i_next_pos_end (i_next_pos_end),
-      .i_next_dist_bnd(i_next_dist_bnd),
-      .i_fetch_new    (i_fetch_new),
-      .i_fetch_stop   (i_fetch_stop),
-      .i_lead_from    (i_lead_from),
-      .o_new_en       (o_new_en),
-      .o_new_addr     (o_new_addr),
-      .i_new_data     (i_new_data),
-      .i_shadow_count (i_shadow_count),
-      .i_act_tail     (i_act_tail),
-      .i_new_head     (i_new_head),
-      .o_ne0          (ne0_r),
-      .o_ne1          (ne1_r),
-      .o_ne2          (ne2_r),
-      .o_ne3          (ne3_r),
-      .o_ncount       (ncount_r),
-      .o_ne1_eff      (ne1_eff_r),
-      .o_new_a        (new_a_r),
-      .o_new_c        (new_c_r),
-      .o_new_bs       (new_bs_r),
-      .o_new_bo       (new_bo_r),
-      .o_y_s          (y_s_r),
-      .o_y_o          (y_o_r),
-      .o_cs_sw        (cs_sw),
-      .o_co_sw        (co_sw),
-      .o_cs_pre       (cs_pre),
-      .o_co_pre       (co_pre),
-      .o_new_hold     (new_hold),
-      .o_lead_done    (lead_done)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_sched            (i_sched),
+      .i_new_sched        (i_new_sched),
+      .i_next_pos_end     (i_next_pos_end),
+      .i_next_dist_bnd    (i_next_dist_bnd),
+      .i_fetch_new        (i_fetch_new),
+      .i_fetch_stop       (i_fetch_stop),
+      .i_lead_from        (i_lead_from),
+      .o_new_en           (o_new_en),
+      .o_new_addr         (o_new_addr),
+      .i_new_data         (i_new_data),
+      .i_shadow_count     (i_shadow_count),
+      .i_act_tail         (i_act_tail),
+      .i_new_head         (i_new_head),
+      .o_new_entry0       (new_entry0_r),
+      .o_new_entry1       (new_entry1_r),
+      .o_new_entry2       (new_entry2_r),
+      .o_new_entry3       (new_entry3_r),
+      .o_new_count        (new_count_r),
+      .o_new_entry0_length(new_entry0_length_r),
+      .o_new_window       (new_window_r),
+      .o_new_limits       (new_limits_r),
+      .o_new_offsets_sched(new_offsets_sched_r),
+      .o_new_offsets_other(new_offsets_other_r),
+      .o_extend_sched     (extend_sched_r),
+      .o_extend_other     (extend_other_r),
+      .o_close_sched_swap (close_sched_swap),
+      .o_close_other_swap (close_other_swap),
+      .o_close_sched_cap  (close_sched_cap),
+      .o_close_other_cap  (close_other_cap),
+      .o_new_hold         (new_hold),
+      .o_lead_done        (lead_done)
   );
 
   // Live window precompute
-  pre_a_t                  pa_r;
-  pre_c_t                  pc_r;
-  grp_t                    bs_r;
-  grp_t                    bo_r;
-  logic                    a_val_r;
-  logic                    c_val_r;
-  logic                    b_val_r;
+  window_t                    window_r;
+  limits_t                    limits_r;
+  close_offsets_t             offsets_sched_r;
+  close_offsets_t             offsets_other_r;
+  logic                       window_valid_r;
+  logic                       limits_valid_r;
+  logic                       offsets_valid_r;
 
   // Countdowns and state
-  logic signed [  D_W-1:0] ds1_r;
-  logic signed [  D_W-1:0] dr1_r;
-  logic                    rise_pend_r;
-  logic        [      7:0] st_gate_r;
-  logic                    st_hold_r;
+  logic signed    [  D_W-1:0] to_start_r;
+  logic signed    [  D_W-1:0] to_rise_r;
+  logic                       rise_pend_r;
+  logic           [      7:0] st_gate_r;
+  logic                       st_hold_r;
 
   // Lookup
-  logic        [POS_W-1:0] q_r;
-  logic        [      7:0] j_r;
-  logic        [      2:0] bit_r;
-  logic                    phase_r;
-  logic        [      2:0] fcnt_r;
-  logic        [      7:0] fidx_r;
-  logic                    frd_r;
-  logic        [      2:0] fdst_r;
-  logic                    run_rd_r;
-  logic                    run_req_r;
-  logic signed [  D_W-1:0] ds0_r;
-  logic signed [  D_W-1:0] dr0_r;
+  logic           [POS_W-1:0] q_r;
+  logic           [      7:0] j_r;
+  logic           [      2:0] bit_r;
+  logic                       phase_r;
+  logic           [      2:0] fcnt_r;
+  logic           [      7:0] fidx_r;
+  logic                       frd_r;
+  logic           [      2:0] fdst_r;
+  logic                       run_rd_r;
+  logic                       run_req_r;
+  logic signed    [  D_W-1:0] seek_to_start_r;
+  logic signed    [  D_W-1:0] seek_to_rise_r;
 
-  logic        [      7:0] cand;
+  logic           [      7:0] cand;
   assign cand = j_r | (8'd1 << bit_r);
 
   // Count down to the next event of the next output cycle
-  logic signed [D_W-1:0] a_s;
-  logic signed [D_W-1:0] a_r;
-  logic signed [D_W-1:0] a_s_l1;
-  logic signed [D_W-1:0] a_s_r1;
-  logic                  fire_s;
-  logic                  fire_r;
+  logic signed [D_W-1:0] start_ahead;
+  logic signed [D_W-1:0] rise_ahead;
+  logic signed [D_W-1:0] next_start_ahead;
+  logic signed [D_W-1:0] next_rise_ahead;
+  logic                  entry_starts;
+  logic                  hold_rises;
   logic                  stepping;
-  logic                  chg;
-  logic signed [D_W-1:0] ds1_nxt;
-  logic signed [D_W-1:0] dr1_nxt;
+  logic                  window_changes;
+  logic signed [D_W-1:0] to_start_nxt;
+  logic signed [D_W-1:0] to_rise_nxt;
   logic                  rise_pend_nxt;
   logic        [    7:0] st_gate_nxt;
   logic                  st_hold_nxt;
@@ -222,32 +222,32 @@ module sag_port_exec
     return {low[8] ? high_less : x[D_W-1:8], low[7:0]};
   endfunction
 
-  logic [D_W-1:0] s_l1_sum;
-  logic [D_W-1:0] s_r1_sum;
+  logic [D_W-1:0] next_start_sum;
+  logic [D_W-1:0] next_rise_sum;
 
-  assign s_l1_sum = ds1_r + D_W'(pa_r.l1);
-  assign s_r1_sum = ds1_r + D_W'(pa_r.r1);
+  assign next_start_sum = to_start_r + D_W'(window_r.next_length);
+  assign next_rise_sum  = to_start_r + D_W'(window_r.next_rise);
 
   always_comb begin
-    a_s           = less_inc(ds1_r, i_next_inc);
-    a_r           = less_inc(dr1_r, i_next_inc);
-    a_s_l1        = less_inc(s_l1_sum, i_next_inc);
-    a_s_r1        = less_inc(s_r1_sum, i_next_inc);
-    fire_s        = stepping && a_s[D_W-1] && a_val_r;
-    fire_r        = stepping && rise_pend_r && a_r[D_W-1] && !fire_s;
+    start_ahead      = less_inc(to_start_r, i_next_inc);
+    rise_ahead       = less_inc(to_rise_r, i_next_inc);
+    next_start_ahead = less_inc(next_start_sum, i_next_inc);
+    next_rise_ahead  = less_inc(next_rise_sum, i_next_inc);
+    entry_starts     = stepping && start_ahead[D_W-1] && window_valid_r;
+    hold_rises       = stepping && rise_pend_r && rise_ahead[D_W-1] && !entry_starts;
 
-    ds1_nxt       = a_s;
-    dr1_nxt       = a_r;
-    rise_pend_nxt = rise_pend_r;
-    st_gate_nxt   = st_gate_r;
-    st_hold_nxt   = st_hold_r;
-    if (fire_s) begin
-      ds1_nxt       = a_s_l1;
-      dr1_nxt       = a_s_r1;
-      rise_pend_nxt = n1_r.rise;
-      st_gate_nxt   = n1_r.gate;
-      st_hold_nxt   = n1_r.hold;
-    end else if (fire_r) begin
+    to_start_nxt     = start_ahead;
+    to_rise_nxt      = rise_ahead;
+    rise_pend_nxt    = rise_pend_r;
+    st_gate_nxt      = st_gate_r;
+    st_hold_nxt      = st_hold_r;
+    if (entry_starts) begin
+      to_start_nxt  = next_start_ahead;
+      to_rise_nxt   = next_rise_ahead;
+      rise_pend_nxt = next_r.rise;
+      st_gate_nxt   = next_r.gate;
+      st_hold_nxt   = next_r.hold;
+    end else if (hold_rises) begin
       rise_pend_nxt = 1'b0;
       st_hold_nxt   = 1'b1;
     end
@@ -255,10 +255,11 @@ module sag_port_exec
   end
 
   // Entry registers change at the end of this cycle
-  assign chg = fire_s || swap_now || frd_r || run_rd_r || init_r;
+  assign window_changes = entry_starts || swap_now || frd_r || run_rd_r || init_r;
 
   assign seek_start = i_seek && (act_r || i_next_swap);
-  assign seek_done = !ds1_nxt[D_W-1] && !(rise_pend_nxt && dr1_nxt[D_W-1]) && b_val_r && !fire_s;
+  assign seek_done = !to_start_nxt[D_W-1] && !(rise_pend_nxt && to_rise_nxt[D_W-1])
+      && offsets_valid_r && !entry_starts;
 
   // Follow the mode transitions that the decodes tell apart
   always_ff @(posedge i_clk) begin
@@ -302,47 +303,47 @@ module sag_port_exec
   // Sequence the modes, the lookup and the entry fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r    <= EX_IDLE;
-      act_r     <= 1'b0;
-      count_r   <= '0;
-      v1_r      <= 1'b0;
-      v2_r      <= 1'b0;
-      v3_r      <= 1'b0;
-      phase_r   <= 1'b0;
-      bit_r     <= '0;
-      fcnt_r    <= '0;
-      frd_r     <= 1'b0;
-      run_rd_r  <= 1'b0;
-      run_req_r <= 1'b0;
+      mode_r         <= EX_IDLE;
+      act_r          <= 1'b0;
+      count_r        <= '0;
+      next_valid_r   <= 1'b0;
+      second_valid_r <= 1'b0;
+      third_valid_r  <= 1'b0;
+      phase_r        <= 1'b0;
+      bit_r          <= '0;
+      fcnt_r         <= '0;
+      frd_r          <= 1'b0;
+      run_rd_r       <= 1'b0;
+      run_req_r      <= 1'b0;
     end else begin
       frd_r    <= 1'b0;
       run_rd_r <= 1'b0;
       if (i_next_swap) begin
         act_r   <= 1'b1;
-        count_r <= ncount_r;
+        count_r <= new_count_r;
       end
 
       // Load fetched entries into the window
       if (frd_r) begin
         unique case (fdst_r)
-          3'd0: cur_r <= i_act_data;
+          3'd0: current_r <= i_act_data;
           3'd1: begin
-            n1_r <= i_act_data;
-            v1_r <= 1'b1;
+            next_r <= i_act_data;
+            next_valid_r <= 1'b1;
           end
           3'd2: begin
-            n2_r <= i_act_data;
-            v2_r <= 1'b1;
+            second_r <= i_act_data;
+            second_valid_r <= 1'b1;
           end
           default: begin
-            n3_r <= i_act_data;
-            v3_r <= 1'b1;
+            third_r <= i_act_data;
+            third_valid_r <= 1'b1;
           end
         endcase
       end
       if (run_rd_r) begin
-        n3_r <= i_act_data;
-        v3_r <= 1'b1;
+        third_r <= i_act_data;
+        third_valid_r <= 1'b1;
       end
       run_req_r <= 1'b0;
 
@@ -377,9 +378,9 @@ module sag_port_exec
               if (bit_r == '0) begin
                 mode_r <= EX_FETCH;
                 fcnt_r <= '0;
-                v1_r   <= 1'b0;
-                v2_r   <= 1'b0;
-                v3_r   <= 1'b0;
+                next_valid_r <= 1'b0;
+                second_valid_r <= 1'b0;
+                third_valid_r <= 1'b0;
               end else begin
                 bit_r <= bit_r - 3'd1;
               end
@@ -388,12 +389,12 @@ module sag_port_exec
           EX_FETCH: begin
             if (fcnt_r == '0) begin
               fidx_r <= next_idx(j_r, count_r);
-              idx1_r <= next_idx(j_r, count_r);
+              next_index_r <= next_idx(j_r, count_r);
             end else begin
               fidx_r <= next_idx(fidx_r, count_r);
             end
-            if (fcnt_r == 3'd2) idx2_r <= fidx_r;
-            if (fcnt_r == 3'd3) idx3_r <= fidx_r;
+            if (fcnt_r == 3'd2) second_index_r <= fidx_r;
+            if (fcnt_r == 3'd3) third_index_r <= fidx_r;
             frd_r  <= fcnt_r <= 3'd3;
             fdst_r <= fcnt_r;
             fcnt_r <= fcnt_r + 3'd1;
@@ -412,17 +413,17 @@ module sag_port_exec
         endcase
 
         // Shift the window at an entry start and fetch the entry after it
-        if (fire_s) begin
-          cur_r     <= n1_r;
-          n1_r      <= n2_r;
-          n2_r      <= n3_r;
-          v1_r      <= v2_r;
-          v2_r      <= v3_r;
-          v3_r      <= 1'b0;
-          idx1_r    <= idx2_r;
-          idx2_r    <= idx3_r;
-          idx3_r    <= next_idx(idx3_r, count_r);
-          run_req_r <= 1'b1;
+        if (entry_starts) begin
+          current_r      <= next_r;
+          next_r         <= second_r;
+          second_r       <= third_r;
+          next_valid_r   <= second_valid_r;
+          second_valid_r <= third_valid_r;
+          third_valid_r  <= 1'b0;
+          next_index_r   <= second_index_r;
+          second_index_r <= third_index_r;
+          third_index_r  <= next_idx(third_index_r, count_r);
+          run_req_r      <= 1'b1;
         end
         if (run_req_r) begin
           run_rd_r <= 1'b1;
@@ -437,19 +438,19 @@ module sag_port_exec
 
         // Switch to entry 0 of the new list
         if (swap_now) begin
-          mode_r    <= EX_RUN;
-          cur_r     <= ne0_r;
-          n1_r      <= ne1_r;
-          n2_r      <= ne2_r;
-          n3_r      <= ne3_r;
-          v1_r      <= 1'b1;
-          v2_r      <= 1'b1;
-          v3_r      <= 1'b1;
-          idx1_r    <= small_mod(2'd1, ncount_r);
-          idx2_r    <= small_mod(2'd2, ncount_r);
-          idx3_r    <= small_mod(2'd3, ncount_r);
-          run_req_r <= 1'b0;
-          run_rd_r  <= 1'b0;
+          mode_r         <= EX_RUN;
+          current_r      <= new_entry0_r;
+          next_r         <= new_entry1_r;
+          second_r       <= new_entry2_r;
+          third_r        <= new_entry3_r;
+          next_valid_r   <= 1'b1;
+          second_valid_r <= 1'b1;
+          third_valid_r  <= 1'b1;
+          next_index_r   <= small_mod(2'd1, new_count_r);
+          second_index_r <= small_mod(2'd2, new_count_r);
+          third_index_r  <= small_mod(2'd3, new_count_r);
+          run_req_r      <= 1'b0;
+          run_rd_r       <= 1'b0;
         end
       end
     end
@@ -467,50 +468,67 @@ module sag_port_exec
       o_act_addr = (fcnt_r == '0) ? j_r : fidx_r;
     end else if (run_req_r) begin
       o_act_en   = 1'b1;
-      o_act_addr = idx3_r;
+      o_act_addr = third_index_r;
     end
   end
 
   // Precompute lengths, caps and close offsets in three stages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_val_r <= 1'b0;
-      c_val_r <= 1'b0;
-      b_val_r <= 1'b0;
+      window_valid_r  <= 1'b0;
+      limits_valid_r  <= 1'b0;
+      offsets_valid_r <= 1'b0;
     end else begin
-      a_val_r <= v1_r && v2_r && v3_r && !chg && (mode_r != EX_FETCH);
-      c_val_r <= a_val_r && !chg;
+      window_valid_r <= next_valid_r && second_valid_r && third_valid_r && !window_changes
+          && (mode_r != EX_FETCH);
+      limits_valid_r <= window_valid_r && !window_changes;
       if (swap_now) begin
-        a_val_r <= 1'b1;
-        c_val_r <= 1'b1;
-        b_val_r <= 1'b1;
-      end else if (fire_s || (c_val_r && !chg)) begin
-        b_val_r <= 1'b1;
+        window_valid_r  <= 1'b1;
+        limits_valid_r  <= 1'b1;
+        offsets_valid_r <= 1'b1;
+      end else if (entry_starts || (limits_valid_r && !window_changes)) begin
+        offsets_valid_r <= 1'b1;
       end else if (mode_r == EX_FETCH || mode_r == EX_PROBE) begin
-        b_val_r <= 1'b0;
+        offsets_valid_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (swap_now) begin
-      pa_r <= new_a_r;
-      pc_r <= new_c_r;
-      bs_r <= new_bs_r;
-      bo_r <= new_bo_r;
+      window_r <= new_window_r;
+      limits_r <= new_limits_r;
+      offsets_sched_r <= new_offsets_sched_r;
+      offsets_other_r <= new_offsets_other_r;
     end else begin
-      pa_r <= pre_a(cur_r, n1_r, n2_r, n3_r, idx1_r == '0, idx2_r == '0, idx3_r == '0, i_sched);
-      pc_r <= pre_c(pa_r, y_s_r, y_o_r);
-      if (fire_s) begin
-        bs_r.c_nf       <= bs_r.c_f;
-        bs_r.off_nf     <= bs_r.off_f2;
-        bs_r.off_nf_cap <= bs_r.off_f2_cap;
-        bo_r.c_nf       <= bo_r.c_f;
-        bo_r.off_nf     <= bo_r.off_f2;
-        bo_r.off_nf_cap <= bo_r.off_f2_cap;
-      end else if (c_val_r && !chg) begin
-        bs_r <= pre_b(pc_r.open_s, pc_r, pc_r.cap1_s, pc_r.cap2_s);
-        bo_r <= pre_b(pc_r.open_o, pc_r, pc_r.cap1_o, pc_r.cap2_o);
+      // Measure the window, then clamp and cap it
+      window_r <= window_of(
+          current_r,
+          next_r,
+          second_r,
+          third_r,
+          next_index_r == '0,
+          second_index_r == '0,
+          third_index_r == '0,
+          i_sched
+      );
+      limits_r <= limits_of(window_r, extend_sched_r, extend_other_r);
+
+      // Shift the offsets at an entry start, or take them from the settled window
+      if (entry_starts) begin
+        offsets_sched_r.closed_current       <= offsets_sched_r.closed_next;
+        offsets_sched_r.close_current        <= offsets_sched_r.close_second;
+        offsets_sched_r.close_current_capped <= offsets_sched_r.close_second_capped;
+        offsets_other_r.closed_current       <= offsets_other_r.closed_next;
+        offsets_other_r.close_current        <= offsets_other_r.close_second;
+        offsets_other_r.close_current_capped <= offsets_other_r.close_second_capped;
+      end else if (limits_valid_r && !window_changes) begin
+        offsets_sched_r <= close_offsets_of(
+            limits_r.open_sched, limits_r, limits_r.next_cap_sched, limits_r.second_cap_sched
+        );
+        offsets_other_r <= close_offsets_of(
+            limits_r.open_other, limits_r, limits_r.next_cap_other, limits_r.second_cap_other
+        );
       end
     end
   end
@@ -521,26 +539,26 @@ module sag_port_exec
       rise_pend_r <= 1'b0;
       st_gate_r   <= '0;
       st_hold_r   <= 1'b0;
-      ds1_r       <= '0;
-      dr1_r       <= '0;
+      to_start_r  <= '0;
+      to_rise_r   <= '0;
     end else if (swap_now) begin
-      st_gate_r   <= ne0_r.gate;
-      st_hold_r   <= ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns < i_next_pos1);
-      rise_pend_r <= ne0_r.rise && ne0_r.rise_ns >= i_next_pos1;
-      ds1_r       <= D_W'(ne1_eff_r) - D_W'(i_next_pos1);
-      dr1_r       <= D_W'(ne0_r.rise_ns) - D_W'(i_next_pos1);
+      st_gate_r   <= new_entry0_r.gate;
+      st_hold_r   <= new_entry0_r.hold || (new_entry0_r.rise && new_entry0_r.rise_ns < i_next_pos1);
+      rise_pend_r <= new_entry0_r.rise && new_entry0_r.rise_ns >= i_next_pos1;
+      to_start_r  <= D_W'(new_entry0_length_r) - D_W'(i_next_pos1);
+      to_rise_r   <= D_W'(new_entry0_r.rise_ns) - D_W'(i_next_pos1);
     end else if (init_r) begin
-      st_gate_r   <= cur_r.gate;
-      st_hold_r   <= cur_r.hold || (cur_r.rise && cur_r.rise_ns <= q_r);
-      rise_pend_r <= cur_r.rise && cur_r.rise_ns > q_r;
-      ds0_r       <= D_W'(idx1_r == '0 ? CYCLE : {1'b0, n1_r.start_ns}) - D_W'(q_r);
-      dr0_r       <= D_W'(cur_r.rise_ns) - D_W'(q_r);
+      st_gate_r       <= current_r.gate;
+      st_hold_r       <= current_r.hold || (current_r.rise && current_r.rise_ns <= q_r);
+      rise_pend_r     <= current_r.rise && current_r.rise_ns > q_r;
+      seek_to_start_r <= D_W'(next_index_r == '0 ? CYCLE : {1'b0, next_r.start_ns}) - D_W'(q_r);
+      seek_to_rise_r  <= D_W'(current_r.rise_ns) - D_W'(q_r);
     end else if (init2_r) begin
-      ds1_r <= ds0_r - D_W'(i_trav);
-      dr1_r <= dr0_r - D_W'(i_trav);
+      to_start_r <= seek_to_start_r - D_W'(i_trav);
+      to_rise_r  <= seek_to_rise_r - D_W'(i_trav);
     end else if (stepping) begin
-      ds1_r       <= ds1_nxt;
-      dr1_r       <= dr1_nxt;
+      to_start_r  <= to_start_nxt;
+      to_rise_r   <= to_rise_nxt;
       rise_pend_r <= rise_pend_nxt;
       st_gate_r   <= st_gate_nxt;
       st_hold_r   <= st_hold_nxt;
@@ -548,32 +566,44 @@ module sag_port_exec
   end
 
   // Form the close times of the next cycle
-  logic [15:0] cs_run;
-  logic [15:0] co_run;
+  logic [15:0] close_sched_run;
+  logic [15:0] close_other_run;
 
   always_comb begin
-    logic [15:0] cs_f;
-    logic [15:0] cs_nf;
-    logic [15:0] co_f;
-    logic [15:0] co_nf;
-    logic [15:0] cs_fc;
-    logic [15:0] cs_nfc;
-    logic [15:0] co_fc;
-    logic [15:0] co_nfc;
-    cs_f   = bs_r.c_f ? 16'd0 : close16(ds1_r, bs_r.off_f);
-    cs_fc  = bs_r.c_f ? 16'd0 : close16(ds1_r, bs_r.off_f_cap);
-    cs_nf  = bs_r.c_nf ? 16'd0 : close16(ds1_r, bs_r.off_nf);
-    cs_nfc = bs_r.c_nf ? 16'd0 : close16(ds1_r, bs_r.off_nf_cap);
-    co_f   = bo_r.c_f ? 16'd0 : close16(ds1_r, bo_r.off_f);
-    co_fc  = bo_r.c_f ? 16'd0 : close16(ds1_r, bo_r.off_f_cap);
-    co_nf  = bo_r.c_nf ? 16'd0 : close16(ds1_r, bo_r.off_nf);
-    co_nfc = bo_r.c_nf ? 16'd0 : close16(ds1_r, bo_r.off_nf_cap);
-    if (fire_s) begin
-      cs_run = i_next_decided ? cs_fc : cs_f;
-      co_run = i_next_decided ? co_fc : co_f;
+    logic [15:0] sched_next;
+    logic [15:0] sched_current;
+    logic [15:0] other_next;
+    logic [15:0] other_current;
+    logic [15:0] sched_next_capped;
+    logic [15:0] sched_current_capped;
+    logic [15:0] other_next_capped;
+    logic [15:0] other_current_capped;
+
+    // Count each offset set from the next entry start, zero where the group is closed
+    sched_next = offsets_sched_r.closed_next ? 16'd0 :
+        close16(to_start_r, offsets_sched_r.close_next);
+    sched_next_capped = offsets_sched_r.closed_next ? 16'd0 :
+        close16(to_start_r, offsets_sched_r.close_next_capped);
+    sched_current = offsets_sched_r.closed_current ? 16'd0 :
+        close16(to_start_r, offsets_sched_r.close_current);
+    sched_current_capped = offsets_sched_r.closed_current ? 16'd0 :
+        close16(to_start_r, offsets_sched_r.close_current_capped);
+    other_next = offsets_other_r.closed_next ? 16'd0 :
+        close16(to_start_r, offsets_other_r.close_next);
+    other_next_capped = offsets_other_r.closed_next ? 16'd0 :
+        close16(to_start_r, offsets_other_r.close_next_capped);
+    other_current = offsets_other_r.closed_current ? 16'd0 :
+        close16(to_start_r, offsets_other_r.close_current);
+    other_current_capped = offsets_other_r.closed_current ? 16'd0 :
+        close16(to_start_r, offsets_other_r.close_current_capped);
+
+    // Take the set of the entry that runs in the next cycle, capped once a switch is decided
+    if (entry_starts) begin
+      close_sched_run = i_next_decided ? sched_next_capped : sched_next;
+      close_other_run = i_next_decided ? other_next_capped : other_next;
     end else begin
-      cs_run = i_next_decided ? cs_nfc : cs_nf;
-      co_run = i_next_decided ? co_nfc : co_nf;
+      close_sched_run = i_next_decided ? sched_current_capped : sched_current;
+      close_other_run = i_next_decided ? other_current_capped : other_current;
     end
   end
 
@@ -589,10 +619,10 @@ module sag_port_exec
       o_close_sched <= 16'hFFFF;
       o_close_other <= 16'hFFFF;
     end else if (swap_now) begin
-      o_gate        <= ne0_r.gate;
-      o_hold        <= ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns < i_next_pos1);
-      o_close_sched <= cs_sw;
-      o_close_other <= co_sw;
+      o_gate <= new_entry0_r.gate;
+      o_hold <= new_entry0_r.hold || (new_entry0_r.rise && new_entry0_r.rise_ns < i_next_pos1);
+      o_close_sched <= close_sched_swap;
+      o_close_other <= close_other_swap;
     end else if (quiet_now) begin
       // Keep the gates and hold through a swap inside a resynchronization, which the lookup
       // places on the new list
@@ -601,8 +631,8 @@ module sag_port_exec
     end else if (!act_r) begin
       o_gate        <= i_dflt;
       o_hold        <= i_next_decided && new_hold;
-      o_close_sched <= i_next_decided ? cs_pre : 16'hFFFF;
-      o_close_other <= i_next_decided ? co_pre : 16'hFFFF;
+      o_close_sched <= i_next_decided ? close_sched_cap : 16'hFFFF;
+      o_close_other <= i_next_decided ? close_other_cap : 16'hFFFF;
     end else if (!run_r) begin
       // Hold the gates while seeking and report closed groups, so no frame starts on a stale
       // countdown
@@ -611,8 +641,8 @@ module sag_port_exec
     end else begin
       o_gate        <= st_gate_nxt;
       o_hold        <= st_hold_nxt || (i_next_decided && new_hold);
-      o_close_sched <= cs_run;
-      o_close_other <= co_run;
+      o_close_sched <= close_sched_run;
+      o_close_other <= close_other_run;
     end
   end
 
@@ -630,8 +660,9 @@ module sag_port_exec
 
   // Countdown never passes an event while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(a_s[D_W-1] && !a_val_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mode_r == EX_RUN) |-> !ds1_r[D_W-1]);
+      (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(start_ahead[D_W-1] && !window_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mode_r == EX_RUN) |-> !to_start_r[D_W-1]);
 
   // Lookup and seek finish within their bound of the last seek start
   //
@@ -649,7 +680,7 @@ module sag_port_exec
 
   // One event per cycle while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (mode_r == EX_RUN && fire_s) |-> !ds1_nxt[D_W-1]);
+      (mode_r == EX_RUN && entry_starts) |-> !to_start_nxt[D_W-1]);
 
   // New list lead known before the decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_next_decided |-> lead_done);

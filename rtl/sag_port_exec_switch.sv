@@ -31,69 +31,69 @@ module sag_port_exec_switch
     input owner_t i_new_head,
 
     // First entries and window of the new list as it stands right after the switch
-    output gcl_entry_t                 o_ne0,
-    output gcl_entry_t                 o_ne1,
-    output gcl_entry_t                 o_ne2,
-    output gcl_entry_t                 o_ne3,
-    output logic       [GCL_CNT_W-1:0] o_ncount,
-    output logic       [      POS_W:0] o_ne1_eff,
-    output pre_a_t                     o_new_a,
-    output pre_c_t                     o_new_c,
-    output grp_t                       o_new_bs,
-    output grp_t                       o_new_bo,
-    output logic       [         16:0] o_y_s,
-    output logic       [         16:0] o_y_o,
+    output gcl_entry_t                     o_new_entry0,
+    output gcl_entry_t                     o_new_entry1,
+    output gcl_entry_t                     o_new_entry2,
+    output gcl_entry_t                     o_new_entry3,
+    output logic           [GCL_CNT_W-1:0] o_new_count,
+    output logic           [      POS_W:0] o_new_entry0_length,
+    output window_t                        o_new_window,
+    output limits_t                        o_new_limits,
+    output close_offsets_t                 o_new_offsets_sched,
+    output close_offsets_t                 o_new_offsets_other,
+    output logic           [         16:0] o_extend_sched,
+    output logic           [         16:0] o_extend_other,
 
     // Values for the next output cycle while a switch is decided
-    output logic [15:0] o_cs_sw,
-    output logic [15:0] o_co_sw,
-    output logic [15:0] o_cs_pre,
-    output logic [15:0] o_co_pre,
+    output logic [15:0] o_close_sched_swap,
+    output logic [15:0] o_close_other_swap,
+    output logic [15:0] o_close_sched_cap,
+    output logic [15:0] o_close_other_cap,
     output logic        o_new_hold,
     output logic        o_lead_done
 );
 
   // Fetch entries 0 to 3 of the new list
-  gcl_entry_t                 ne0_r;
-  gcl_entry_t                 ne1_r;
-  gcl_entry_t                 ne2_r;
-  gcl_entry_t                 ne3_r;
-  logic       [GCL_CNT_W-1:0] ncount_r;
-  logic       [          2:0] nf_cnt_r;
-  logic       [          1:0] nf_dst_r;
-  logic                       nf_rd_r;
-  logic                       nf_en;
+  gcl_entry_t                 new_entry0_r;
+  gcl_entry_t                 new_entry1_r;
+  gcl_entry_t                 new_entry2_r;
+  gcl_entry_t                 new_entry3_r;
+  logic       [GCL_CNT_W-1:0] new_count_r;
+  logic       [          2:0] fetch_count_r;
+  logic       [          1:0] fetch_slot_r;
+  logic                       fetch_read_r;
+  logic                       fetch_en;
 
-  assign nf_en = nf_cnt_r != '0;
+  assign fetch_en = fetch_count_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      nf_cnt_r <= '0;
-      nf_rd_r  <= 1'b0;
-      nf_dst_r <= '0;
+      fetch_count_r <= '0;
+      fetch_read_r  <= 1'b0;
+      fetch_slot_r  <= '0;
     end else begin
       if (i_fetch_stop) begin
-        nf_cnt_r <= '0;
+        fetch_count_r <= '0;
       end else if (i_fetch_new) begin
-        nf_cnt_r <= 3'd1;
-      end else if (nf_en) begin
-        nf_cnt_r <= (nf_cnt_r == 3'd4) ? 3'd0 : nf_cnt_r + 3'd1;
+        fetch_count_r <= 3'd1;
+      end else if (fetch_en) begin
+        fetch_count_r <= (fetch_count_r == 3'd4) ? 3'd0 : fetch_count_r + 3'd1;
       end
-      nf_rd_r  <= nf_en && !i_fetch_stop;
-      nf_dst_r <= nf_cnt_r[1:0] - 2'd1;
+      fetch_read_r <= fetch_en && !i_fetch_stop;
+      fetch_slot_r <= fetch_count_r[1:0] - 2'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_fetch_new) begin
-      ncount_r <= i_shadow_count;
+      new_count_r <= i_shadow_count;
     end
-    if (nf_rd_r) begin
-      unique case (nf_dst_r)
-        2'd0:    ne0_r <= i_new_data;
-        2'd1:    ne1_r <= i_new_data;
-        2'd2:    ne2_r <= i_new_data;
-        default: ne3_r <= i_new_data;
+    if (fetch_read_r) begin
+      unique case (fetch_slot_r)
+        2'd0:    new_entry0_r <= i_new_data;
+        2'd1:    new_entry1_r <= i_new_data;
+        2'd2:    new_entry2_r <= i_new_data;
+        default: new_entry3_r <= i_new_data;
       endcase
     end
   end
@@ -104,70 +104,70 @@ module sag_port_exec_switch
   // windows of the hypercycle before the switch, which runs on the old list. The walk reads on
   // every other cycle only, so a read-back of the shadow list still gets a free cycle within
   // its wait limit.
-  logic                  wk_busy_r;
-  logic                  wk_phase_r;
-  logic [GCL_ADDR_W-1:0] wk_idx_r;
-  logic [       POS_W:0] wk_end_r;
+  logic                  walk_busy_r;
+  logic                  walk_phase_r;
+  logic [GCL_ADDR_W-1:0] walk_index_r;
+  logic [       POS_W:0] walk_end_r;
   logic [     POS_W-1:0] lead_r;
   logic                  lead_any_r;
-  logic                  wk_fin_r;
+  logic                  walk_finish_r;
   logic                  lead_done_r;
   logic [     POS_W-1:0] lead_pos_r;
-  logic                  wk_en;
+  logic                  walk_en;
   logic                  head_hold;
-  logic [     POS_W-1:0] wk_from;
-  logic                  wk_asks;
-  logic                  wk_whole;
+  logic [     POS_W-1:0] walk_from;
+  logic                  walk_asks;
+  logic                  walk_whole;
 
-  assign wk_en     = wk_busy_r && !wk_phase_r;
-  assign head_hold = ne0_r.hold || (ne0_r.rise && ne0_r.rise_ns == '0);
+  assign walk_en   = walk_busy_r && !walk_phase_r;
+  assign head_hold = new_entry0_r.hold || (new_entry0_r.rise && new_entry0_r.rise_ns == '0);
 
   // Find where the entry read asks for hold, and whether it asks from its start to its end
   always_comb begin
-    wk_from  = (i_new_data.hold || i_new_data.rise_ns < i_new_data.start_ns) ?
+    walk_from = (i_new_data.hold || i_new_data.rise_ns < i_new_data.start_ns) ?
         i_new_data.start_ns : i_new_data.rise_ns;
-    wk_asks = (i_new_data.hold || i_new_data.rise) && {1'b0, wk_from} < wk_end_r;
-    wk_whole = wk_asks && wk_from == i_new_data.start_ns;
+    walk_asks = (i_new_data.hold || i_new_data.rise) && {1'b0, walk_from} < walk_end_r;
+    walk_whole = walk_asks && walk_from == i_new_data.start_ns;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wk_busy_r   <= 1'b0;
-      wk_phase_r  <= 1'b0;
-      wk_fin_r    <= 1'b0;
-      lead_any_r  <= 1'b0;
-      lead_done_r <= 1'b0;
+      walk_busy_r   <= 1'b0;
+      walk_phase_r  <= 1'b0;
+      walk_finish_r <= 1'b0;
+      lead_any_r    <= 1'b0;
+      lead_done_r   <= 1'b0;
     end else if (i_fetch_stop || i_fetch_new) begin
-      wk_busy_r   <= 1'b0;
-      wk_fin_r    <= 1'b0;
-      lead_any_r  <= 1'b0;
-      lead_done_r <= 1'b0;
-    end else if (nf_cnt_r == 3'd4) begin
+      walk_busy_r   <= 1'b0;
+      walk_finish_r <= 1'b0;
+      lead_any_r    <= 1'b0;
+      lead_done_r   <= 1'b0;
+    end else if (fetch_count_r == 3'd4) begin
       // Skip the walk when the new list releases hold at its start
-      lead_done_r <= 1'b0;
-      wk_busy_r   <= head_hold;
-      wk_fin_r    <= !head_hold;
-      wk_phase_r  <= 1'b0;
-      wk_idx_r    <= 8'(ncount_r - GCL_CNT_W'(1));
-      wk_end_r    <= EX_CYCLE;
-    end else if (wk_fin_r) begin
-      wk_fin_r    <= 1'b0;
-      lead_done_r <= 1'b1;
-    end else if (wk_busy_r) begin
-      wk_phase_r <= !wk_phase_r;
-      if (wk_phase_r) begin
-        if (wk_asks) begin
-          lead_r     <= wk_from;
+      lead_done_r   <= 1'b0;
+      walk_busy_r   <= head_hold;
+      walk_finish_r <= !head_hold;
+      walk_phase_r  <= 1'b0;
+      walk_index_r  <= 8'(new_count_r - GCL_CNT_W'(1));
+      walk_end_r    <= EX_CYCLE;
+    end else if (walk_finish_r) begin
+      walk_finish_r <= 1'b0;
+      lead_done_r   <= 1'b1;
+    end else if (walk_busy_r) begin
+      walk_phase_r <= !walk_phase_r;
+      if (walk_phase_r) begin
+        if (walk_asks) begin
+          lead_r     <= walk_from;
           lead_any_r <= 1'b1;
         end
 
         // Stop where the run begins, at the threshold or at entry 0
-        if (!wk_whole || i_new_data.start_ns <= i_lead_from || wk_idx_r == '0) begin
-          wk_busy_r <= 1'b0;
-          wk_fin_r  <= 1'b1;
+        if (!walk_whole || i_new_data.start_ns <= i_lead_from || walk_index_r == '0) begin
+          walk_busy_r   <= 1'b0;
+          walk_finish_r <= 1'b1;
         end else begin
-          wk_idx_r <= wk_idx_r - 8'd1;
-          wk_end_r <= {1'b0, i_new_data.start_ns};
+          walk_index_r <= walk_index_r - 8'd1;
+          walk_end_r   <= {1'b0, i_new_data.start_ns};
         end
       end
     end
@@ -181,14 +181,14 @@ module sag_port_exec_switch
   assign o_new_hold  = lead_any_r && lead_done_r && ({1'b0, lead_pos_r} < i_next_pos_end);
   assign o_lead_done = lead_done_r;
 
-  assign o_new_en    = nf_en || wk_en;
+  assign o_new_en    = fetch_en || walk_en;
   always_comb begin
-    unique case (nf_cnt_r)
+    unique case (fetch_count_r)
       3'd1: o_new_addr = '0;
-      3'd2: o_new_addr = small_mod(2'd1, ncount_r);
-      3'd3: o_new_addr = small_mod(2'd2, ncount_r);
-      3'd4: o_new_addr = small_mod(2'd3, ncount_r);
-      default: o_new_addr = wk_idx_r;
+      3'd2: o_new_addr = small_mod(2'd1, new_count_r);
+      3'd3: o_new_addr = small_mod(2'd2, new_count_r);
+      3'd4: o_new_addr = small_mod(2'd3, new_count_r);
+      default: o_new_addr = walk_index_r;
     endcase
   end
 
@@ -208,79 +208,92 @@ module sag_port_exec_switch
   end
 
   // Precompute the window of the new list as it stands right after the switch
-  pre_a_t           new_a_r;
-  pre_c_t           new_c_r;
-  grp_t             new_bs_r;
-  grp_t             new_bo_r;
-  logic   [   16:0] y_s_r;
-  logic   [   16:0] y_o_r;
-  logic   [   16:0] sw_off_s_r;
-  logic   [   16:0] sw_off_o_r;
-  logic   [POS_W:0] ne1_eff_r;
+  window_t                  new_window_r;
+  limits_t                  new_limits_r;
+  close_offsets_t           new_offsets_sched_r;
+  close_offsets_t           new_offsets_other_r;
+  logic           [   16:0] extend_sched_r;
+  logic           [   16:0] extend_other_r;
+  logic           [   16:0] swap_offset_sched_r;
+  logic           [   16:0] swap_offset_other_r;
+  logic           [POS_W:0] new_entry0_length_r;
+
+  logic           [POS_W:0] entry0_length;
+  logic           [   16:0] entry0_time;
+  logic           [    3:1] new_first;
+
+  assign entry0_length = (new_count_r == GCL_CNT_W'(1)) ? EX_CYCLE : {1'b0, new_entry1_r.start_ns};
+  assign entry0_time   = clamp(EX_D_W'(entry0_length));
+  assign new_first[1]  = small_mod(2'd1, new_count_r) == '0;
+  assign new_first[2]  = small_mod(2'd2, new_count_r) == '0;
+  assign new_first[3]  = small_mod(2'd3, new_count_r) == '0;
 
   always_ff @(posedge i_clk) begin
-    logic [POS_W:0] e0_len;
-    e0_len = (ncount_r == GCL_CNT_W'(1)) ? EX_CYCLE : {1'b0, ne1_r.start_ns};
-    ne1_eff_r <= e0_len;
-    y_s_r <= (same_owner_r && |(ne0_r.gate & i_sched)) ? clamp(EX_D_W'(e0_len)) : 17'd0;
-    y_o_r <= |(ne0_r.gate & ~i_sched) ? clamp(EX_D_W'(e0_len)) : 17'd0;
-    new_a_r <= pre_a(
-        ne0_r,
-        ne1_r,
-        ne2_r,
-        ne3_r,
-        small_mod(
-            2'd1, ncount_r
-        ) == '0,
-        small_mod(
-            2'd2, ncount_r
-        ) == '0,
-        small_mod(
-            2'd3, ncount_r
-        ) == '0,
+    // Extend each group of the active list by the time that entry 0 keeps it open
+    new_entry0_length_r <= entry0_length;
+    extend_sched_r <= (same_owner_r && |(new_entry0_r.gate & i_sched)) ? entry0_time : 17'd0;
+    extend_other_r <= |(new_entry0_r.gate & ~i_sched) ? entry0_time : 17'd0;
+
+    // Measure the new window with no cap, since it starts at the boundary
+    new_window_r <= window_of(
+        new_entry0_r,
+        new_entry1_r,
+        new_entry2_r,
+        new_entry3_r,
+        new_first[1],
+        new_first[2],
+        new_first[3],
         i_new_sched
     );
-    new_c_r <= pre_c(new_a_r, 17'd0, 17'd0);
-    new_bs_r <= pre_b(new_c_r.open_s, new_c_r, EX_SAT, EX_SAT);
-    new_bo_r <= pre_b(new_c_r.open_o, new_c_r, EX_SAT, EX_SAT);
-    sw_off_s_r <= clamp(EX_D_W'(ne1_eff_r) + EX_D_W'(new_bs_r.off_nf));
-    sw_off_o_r <= clamp(EX_D_W'(ne1_eff_r) + EX_D_W'(new_bo_r.off_nf));
+    new_limits_r <= limits_of(new_window_r, 17'd0, 17'd0);
+    new_offsets_sched_r <= close_offsets_of(new_limits_r.open_sched, new_limits_r, EX_SAT, EX_SAT);
+    new_offsets_other_r <= close_offsets_of(new_limits_r.open_other, new_limits_r, EX_SAT, EX_SAT);
+
+    // Count the offsets at the switch from the boundary rather than from entry 1
+    swap_offset_sched_r <= clamp(
+        EX_D_W'(new_entry0_length_r) + EX_D_W'(new_offsets_sched_r.close_current)
+    );
+    swap_offset_other_r <= clamp(
+        EX_D_W'(new_entry0_length_r) + EX_D_W'(new_offsets_other_r.close_current)
+    );
   end
 
-  assign o_ne0     = ne0_r;
-  assign o_ne1     = ne1_r;
-  assign o_ne2     = ne2_r;
-  assign o_ne3     = ne3_r;
-  assign o_ncount  = ncount_r;
-  assign o_ne1_eff = ne1_eff_r;
-  assign o_new_a   = new_a_r;
-  assign o_new_c   = new_c_r;
-  assign o_new_bs  = new_bs_r;
-  assign o_new_bo  = new_bo_r;
-  assign o_y_s     = y_s_r;
-  assign o_y_o     = y_o_r;
+  assign o_new_entry0        = new_entry0_r;
+  assign o_new_entry1        = new_entry1_r;
+  assign o_new_entry2        = new_entry2_r;
+  assign o_new_entry3        = new_entry3_r;
+  assign o_new_count         = new_count_r;
+  assign o_new_entry0_length = new_entry0_length_r;
+  assign o_new_window        = new_window_r;
+  assign o_new_limits        = new_limits_r;
+  assign o_new_offsets_sched = new_offsets_sched_r;
+  assign o_new_offsets_other = new_offsets_other_r;
+  assign o_extend_sched      = extend_sched_r;
+  assign o_extend_other      = extend_other_r;
 
   // Close times at the switch and before it
   always_comb begin
-    o_cs_sw  = new_bs_r.c_nf ? 16'd0 : close16(EX_D_W'(i_next_dist_bnd), sw_off_s_r);
-    o_co_sw  = new_bo_r.c_nf ? 16'd0 : close16(EX_D_W'(i_next_dist_bnd), sw_off_o_r);
-    o_cs_pre = close16(EX_D_W'(i_next_dist_bnd), y_s_r);
-    o_co_pre = close16(EX_D_W'(i_next_dist_bnd), y_o_r);
+    o_close_sched_swap = new_offsets_sched_r.closed_current ? 16'd0 :
+        close16(EX_D_W'(i_next_dist_bnd), swap_offset_sched_r);
+    o_close_other_swap = new_offsets_other_r.closed_current ? 16'd0 :
+        close16(EX_D_W'(i_next_dist_bnd), swap_offset_other_r);
+    o_close_sched_cap = close16(EX_D_W'(i_next_dist_bnd), extend_sched_r);
+    o_close_other_cap = close16(EX_D_W'(i_next_dist_bnd), extend_other_r);
   end
 
 `ifndef SYNTHESIS
   // Fetch and walk never read in the same cycle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(nf_en && wk_en));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fetch_en && walk_en));
 
   // Walk reads leave every other cycle free
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_en && !nf_en |=> !o_new_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_en && !fetch_en |=> !o_new_en);
 
   // No lead where the new list releases hold at its start
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lead_done_r && !head_hold |-> !lead_any_r);
 
   // Walk ends within one read per entry
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) not (wk_busy_r [* 2 * GCL_DEPTH + 2]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) not (walk_busy_r [* 2 * GCL_DEPTH + 2]));
 `endif
 
 endmodule

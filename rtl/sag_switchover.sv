@@ -180,34 +180,36 @@ module sag_switchover
   ptp_t                time_a;
   ptp_t                time_b;
   ptp_t                start_d_r;
-  time_compare_t       cmp_a_r;
-  time_compare_t       cmp_b_r;
-  time_compare_t       cmp_d_r;
-  logic                ge_a_r;
-  logic                ge_b_r;
-  logic                ge_d_r;
-  logic          [1:0] ge_ok_r;
+  time_compare_t       compare_a_r;
+  time_compare_t       compare_b_r;
+  time_compare_t       compare_d_r;
+  logic                reached_a_r;
+  logic                reached_b_r;
+  logic                reached_d_r;
+  logic          [1:0] compare_ok_r;
 
   assign time_a = '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
   assign time_b = '{sec: {bsec_hi_r, bsec_lo_r}, ns: bns_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_a_r <= '0;
-      cmp_b_r <= '0;
-      cmp_d_r <= '0;
-      ge_a_r  <= 1'b0;
-      ge_b_r  <= 1'b0;
-      ge_d_r  <= 1'b0;
-      ge_ok_r <= '0;
+      compare_a_r  <= '0;
+      compare_b_r  <= '0;
+      compare_d_r  <= '0;
+      reached_a_r  <= 1'b0;
+      reached_b_r  <= 1'b0;
+      reached_d_r  <= 1'b0;
+      compare_ok_r <= '0;
     end else begin
-      ge_ok_r <= {ge_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
-      cmp_a_r <= compare_parts(i_cycle_start, time_a, 1'b0, (csec_r[47:24] == '0) && alo_borrow_r);
-      cmp_b_r <= compare_parts(i_cycle_start, time_b, 1'b0, 1'b0);
-      cmp_d_r <= compare_parts(i_cycle_start, start_d_r, 1'b0, 1'b0);
-      ge_a_r  <= combine_parts(cmp_a_r);
-      ge_b_r  <= combine_parts(cmp_b_r);
-      ge_d_r  <= combine_parts(cmp_d_r);
+      compare_ok_r <= {compare_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
+      compare_a_r <= compare_parts(
+          i_cycle_start, time_a, 1'b0, (csec_r[47:24] == '0) && alo_borrow_r
+      );
+      compare_b_r <= compare_parts(i_cycle_start, time_b, 1'b0, 1'b0);
+      compare_d_r <= compare_parts(i_cycle_start, start_d_r, 1'b0, 1'b0);
+      reached_a_r <= combine_parts(compare_a_r);
+      reached_b_r <= combine_parts(compare_b_r);
+      reached_d_r <= combine_parts(compare_d_r);
     end
   end
 
@@ -229,8 +231,8 @@ module sag_switchover
       end else if (settle_r != SETTLE_CYCLES) begin
         settle_r <= settle_r + 4'd1;
       end
-      if (ge_ok_r[1] && i_cycle_start_ok) begin
-        past_d_r <= ge_d_r;
+      if (compare_ok_r[1] && i_cycle_start_ok) begin
+        past_d_r <= reached_d_r;
       end
     end
   end
@@ -242,16 +244,16 @@ module sag_switchover
   // D is the later of the current hypercycle start and A, so B_D = D + 8 ms is the boundary at
   // which the pending commit switches.
   logic        dec_any;
-  logic [30:0] bd_sum_r;
-  logic [23:0] bd_lo_r;
-  logic [24:0] bd_lo_inc_r;
-  logic [23:0] bd_hi_r;
-  logic [23:0] bd_hi_inc_r;
-  ptp_t        bd_r;
+  logic [30:0] boundary_sum_r;
+  logic [23:0] boundary_low_r;
+  logic [24:0] boundary_low_inc_r;
+  logic [23:0] boundary_high_r;
+  logic [23:0] boundary_high_inc_r;
+  ptp_t        boundary_r;
 
   always_ff @(posedge i_clk) begin
-    if (!dec_r && ge_ok_r[1] && i_cycle_start_ok) begin
-      if (ge_a_r) begin
+    if (!dec_r && compare_ok_r[1] && i_cycle_start_ok) begin
+      if (reached_a_r) begin
         start_d_r <= i_cycle_start;
       end else begin
         start_d_r <= time_a;
@@ -261,24 +263,25 @@ module sag_switchover
 
   // Add one hypercycle to D in two stages
   always_ff @(posedge i_clk) begin
-    logic [30:0] bd_less;
-    logic        bd_carry;
-    bd_sum_r    <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
-    bd_lo_r     <= start_d_r.sec[23:0];
-    bd_lo_inc_r <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
-    bd_hi_r     <= start_d_r.sec[47:24];
-    bd_hi_inc_r <= start_d_r.sec[47:24] + 24'd1;
-    bd_less  = bd_sum_r - {1'b0, NS_SEC};
-    bd_carry = !bd_less[30];
-    bd_r.ns <= bd_carry ? bd_less[29:0] : bd_sum_r[29:0];
-    bd_r.sec[23:0] <= bd_carry ? bd_lo_inc_r[23:0] : bd_lo_r;
-    bd_r.sec[47:24] <= (bd_carry && bd_lo_inc_r[24]) ? bd_hi_inc_r : bd_hi_r;
+    logic [30:0] boundary_less;
+    logic        boundary_carry;
+    boundary_sum_r      <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
+    boundary_low_r      <= start_d_r.sec[23:0];
+    boundary_low_inc_r  <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
+    boundary_high_r     <= start_d_r.sec[47:24];
+    boundary_high_inc_r <= start_d_r.sec[47:24] + 24'd1;
+    boundary_less  = boundary_sum_r - {1'b0, NS_SEC};
+    boundary_carry = !boundary_less[30];
+    boundary_r.ns <= boundary_carry ? boundary_less[29:0] : boundary_sum_r[29:0];
+    boundary_r.sec[23:0] <= boundary_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
+    boundary_r.sec[47:24] <= (boundary_carry && boundary_low_inc_r[24]) ?
+        boundary_high_inc_r : boundary_high_r;
   end
 
   // Compare every valid time sample with B_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
-  time_compare_t       cmp_t_r;
+  time_compare_t       compare_sample_r;
   logic                probe_ok_r;
   logic          [1:0] probe_ok_dly_r;
   logic                due_next_r;
@@ -293,13 +296,13 @@ module sag_switchover
     end else begin
       probe_ok_r     <= i_probe_valid;
       probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
-      due_next_r     <= probe_ok_r && combine_parts(cmp_t_r);
+      due_next_r     <= probe_ok_r && combine_parts(compare_sample_r);
       due_r          <= due_next_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cmp_t_r <= compare_parts(i_probe_time, bd_r, 1'b1, 1'b0);
+    compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
   end
 
   // Decide and swap for the next output cycle
@@ -318,9 +321,9 @@ module sag_switchover
   assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
   assign cancel = i_sw_cancel && pend_r && !dec_r;
   assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
-      && ge_ok_r[1] && i_cycle_start_ok && ge_a_r;
+      && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
   assign carry      = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && due_next_r
-      && settled && ge_ok_r[1] && (!ge_a_r || (i_next_pos < thr_r));
+      && settled && compare_ok_r[1] && (!reached_a_r || (i_next_pos < thr_r));
   assign dec_any = decide || carry;
 
   // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
@@ -366,7 +369,7 @@ module sag_switchover
         dec_r <= 1'b0;
       end else if (dec_any) begin
         dec_r  <= 1'b1;
-        late_r <= ge_b_r;
+        late_r <= reached_b_r;
       end
     end
   end
@@ -425,7 +428,7 @@ module sag_switchover
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r && $past(
       dec_r, 3
   ) |-> $stable(
-      bd_r
+      boundary_r
   ));
 
   // A swap away from the boundary outside a resynchronization, or inside its lookup, restarts it
