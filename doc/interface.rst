@@ -1223,6 +1223,46 @@ Before the first switch after reset every port drives its default gate states
 with hold released. ``o_cur_slot`` is ``floor(position / 256)`` of the
 output cycle.
 
+Time until close
+~~~~~~~~~~~~~~~~
+
+Each port executor gives transmission selection one time until close for the
+classes that the port schedules and one for the other classes. A group is
+open in an entry when the entry opens any class of the group. The executor
+keeps the current entry and the three entries after it, and for each group it
+holds the close offsets below. An offset is a time in ns, saturated at 65,536,
+which means that the group does not close within the entries held.
+
+.. list-table:: Close offsets of a gate group
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Offset
+     - Meaning
+   * - current
+     - Time from the start of the next entry to the first entry start, from
+       that one on, at which the group is closed. It applies while the
+       current entry runs on.
+   * - next
+     - Time from the start of the next entry to the first later entry start
+       at which the group is closed. It applies in the cycle in which the
+       next entry starts.
+   * - second
+     - Time from the start of the entry after the next to the first entry
+       start, from that one on, at which the group is closed. It becomes the
+       current offset when the next entry starts.
+   * - capped current, next and second
+     - The same offsets, each no larger than the time from its starting
+       entry to the boundary plus the extension of the group given under
+       switchover. They apply from the decision of a switch to its boundary.
+
+The time until close of an output cycle is zero while the group is closed in
+the entry that runs in it. Otherwise it is the time until the start of the
+next entry plus the offset that applies, and it reads 65,535 when that sum
+reaches 65,536 ns. In the output cycle of a switch it is the distance to the
+boundary plus the length of entry 0 of the new list plus the new list's
+current offset.
+
 Transmission selection
 ----------------------
 
