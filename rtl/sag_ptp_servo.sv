@@ -45,22 +45,8 @@ module sag_ptp_servo
   // Phases of a sample, counted from its start cycle
   localparam int unsigned PHASE_W = 6;
   localparam logic [PHASE_W-1:0] PH_DIFF = 6'd1;
-  localparam logic [PHASE_W-1:0] PH_NORM_A = 6'd2;
-  localparam logic [PHASE_W-1:0] PH_SUB_CORR = 6'd3;
-  localparam logic [PHASE_W-1:0] PH_NORM_B = 6'd4;
-  localparam logic [PHASE_W-1:0] PH_SUB_DELAY = 6'd5;
-  localparam logic [PHASE_W-1:0] PH_NORM_C = 6'd6;
-  localparam logic [PHASE_W-1:0] PH_ADD_FRAC = 6'd7;
-  localparam logic [PHASE_W-1:0] PH_NORM_D = 6'd8;
-  localparam logic [PHASE_W-1:0] PH_SEC_LOW = 6'd9;
-  localparam logic [PHASE_W-1:0] PH_SEC_HIGH = 6'd10;
-  localparam logic [PHASE_W-1:0] PH_FORMS = 6'd11;
-  localparam logic [PHASE_W-1:0] PH_COMPARE = 6'd12;
   localparam logic [PHASE_W-1:0] PH_DECIDE = 6'd13;
-  localparam logic [PHASE_W-1:0] PH_INTEGRAL = 6'd18;
-  localparam logic [PHASE_W-1:0] PH_INTEGRAL_CLAMP = 6'd19;
-  localparam logic [PHASE_W-1:0] PH_ADJUST = 6'd20;
-  localparam logic [PHASE_W-1:0] PH_ADJUST_CLAMP = 6'd21;
+  localparam logic [PHASE_W-1:0] PH_TERMS_HELD = 6'd26;
   localparam logic [PHASE_W-1:0] PH_RESULT = PHASE_W'(SERVO_LAG - 1);
   localparam logic [PHASE_W-1:0] PH_LAST = PHASE_W'(SERVO_LAG);
 
@@ -75,6 +61,26 @@ module sag_ptp_servo
   localparam logic signed [LAST_OFFSET_W-1:0] OFFSET_MIN = -32'sh8000_0000;
   localparam logic [DROP_COUNT_W-1:0] DROP_MAX = '1;
   localparam logic [LOCK_COUNT_W-1:0] RUN_MAX = '1;
+
+  // Sum brought back into one second, with its carry into the seconds
+  localparam int unsigned CARRY_W = 4;
+  typedef struct packed {
+    logic signed [31:0] value;
+    logic signed [1:0]  carry;
+  } normal_t;
+
+  function automatic normal_t normalize(logic signed [31:0] sum);
+    logic signed [31:0] plus;
+    logic signed [31:0] minus;
+    plus  = sum + BILLION;
+    minus = sum - BILLION;
+    if (sum < 0) begin
+      return '{value: plus, carry: -2'sd1};
+    end else if (minus >= 0) begin
+      return '{value: minus, carry: 2'sd1};
+    end
+    return '{value: sum, carry: 2'sd0};
+  endfunction
 
   // Sync table lookup
   logic                                    table_hit;
@@ -125,8 +131,18 @@ module sag_ptp_servo
   // Offset arithmetic
   logic                                    miss_r;
   logic                                    stale_r;
-  logic signed      [                31:0] ns_r;
-  logic signed      [                 3:0] carry_r;
+  logic signed      [                31:0] diff_ns_r;
+  logic signed      [                31:0] norm_a_r;
+  logic signed      [                31:0] corr_sum_r;
+  logic signed      [                31:0] norm_b_r;
+  logic signed      [                31:0] delay_sum_r;
+  logic signed      [                31:0] norm_c_r;
+  logic signed      [                31:0] frac_ns_sum_r;
+  logic signed      [         CARRY_W-1:0] carry_a_r;
+  logic signed      [         CARRY_W-1:0] carry_b_r;
+  logic signed      [         CARRY_W-1:0] carry_c_r;
+  logic signed      [         CARRY_W-1:0] carry_d_r;
+
   logic             [             Q16_W:0] frac_sum_r;
   logic             [           Q16_W-1:0] frac_r;
   logic signed      [                 1:0] frac_carry_r;
@@ -172,11 +188,16 @@ module sag_ptp_servo
   logic                                    mult_valid_r;
   logic signed      [          TERM_W-1:0] p_term;
   logic signed      [          TERM_W-1:0] i_term;
-  logic signed      [           ADJ_W-1:0] sum_r;
+  logic signed      [           ADJ_W-1:0] integral_sum_r;
+  logic signed      [           ADJ_W-1:0] adjust_sum_r;
+  logic signed      [           ADJ_W-1:0] integral_over;
+  logic signed      [           ADJ_W-1:0] integral_under;
+  logic signed      [           ADJ_W-1:0] adjust_over;
+  logic signed      [           ADJ_W-1:0] adjust_under;
   logic signed      [           ADJ_W-1:0] integral_new_r;
   logic signed      [           ADJ_W-1:0] adjust_new_r;
-  logic signed      [           ADJ_W-1:0] over_r;
-  logic signed      [           ADJ_W-1:0] under_r;
+
+
 
   // Outputs
   logic                                    step_valid_r;
@@ -254,100 +275,85 @@ module sag_ptp_servo
     end
   end
 
+  // The offset stages below run in every cycle. The sample's operands hold
+  // from its start until its result, so each stage settles in turn and only
+  // the result cycle samples them, which keeps the phase decode off the adders.
+
   // Subtract the origin and sum the fractions
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_DIFF) begin
-      miss_r     <= !hit_r;
-      stale_r    <= hit_r && (sync_step_count_r != step_count_r);
-      frac_sum_r <= {1'b0, corr_frac_r} + {1'b0, delay_frac_r};
-      sec_low_r  <= {1'b0, sync_time_r.sec[HALF_SEC_W-1:0]} - {1'b0, origin_sec_r[HALF_SEC_W-1:0]};
-    end
+    miss_r     <= !hit_r;
+    stale_r    <= hit_r && (sync_step_count_r != step_count_r);
+    diff_ns_r  <= 32'({1'b0, sync_time_r.ns}) - 32'({1'b0, origin_ns_r});
+    frac_sum_r <= {1'b0, corr_frac_r} + {1'b0, delay_frac_r};
+    sec_low_r  <= {1'b0, sync_time_r.sec[HALF_SEC_W-1:0]} - {1'b0, origin_sec_r[HALF_SEC_W-1:0]};
   end
 
-  // Normalize the ns difference, negate the fractions, finish the seconds
+  // Negate the fractions and finish the seconds
   logic [Q16_W+1:0] frac_negated;
   assign frac_negated = '0 - {1'b0, frac_sum_r};
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_NORM_A) begin
-      frac_r <= frac_negated[Q16_W-1:0];
-      frac_carry_r <= $signed(frac_negated[Q16_W+1:Q16_W]);
-      sec_diff_r <= {
-        sync_time_r.sec[SEC_W-1:HALF_SEC_W] - origin_sec_r[SEC_W-1:HALF_SEC_W]
-            - HALF_SEC_W'(sec_low_r[HALF_SEC_W]),
-        sec_low_r[HALF_SEC_W-1:0]
-      };
-    end
+    frac_r <= frac_negated[Q16_W-1:0];
+    frac_carry_r <= $signed(frac_negated[Q16_W+1:Q16_W]);
+    sec_diff_r <= {
+      sync_time_r.sec[SEC_W-1:HALF_SEC_W] - origin_sec_r[SEC_W-1:HALF_SEC_W]
+          - HALF_SEC_W'(sec_low_r[HALF_SEC_W]),
+      sec_low_r[HALF_SEC_W-1:0]
+    };
   end
 
-  // Subtract the whole ns of the correction and the link delay
-  logic signed [31:0] ns_minus;
-  logic signed [31:0] ns_plus;
-  assign ns_minus = ns_r - BILLION;
-  assign ns_plus  = ns_r + BILLION;
+  // Add each ns term, then bring the sum back into one second
+  normal_t norm_a;
+  normal_t norm_b;
+  normal_t norm_c;
+  normal_t norm_d;
+  assign norm_a = normalize(diff_ns_r);
+  assign norm_b = normalize(corr_sum_r);
+  assign norm_c = normalize(delay_sum_r);
+  assign norm_d = normalize(frac_ns_sum_r);
 
   always_ff @(posedge i_clk) begin
-    unique case (phase_r)
-      PH_DIFF: ns_r <= 32'({1'b0, sync_time_r.ns}) - 32'({1'b0, origin_ns_r});
-      PH_NORM_A: begin
-        if (ns_r < 0) begin
-          ns_r    <= ns_plus;
-          carry_r <= -4'sd1;
-        end else begin
-          carry_r <= 4'sd0;
-        end
-      end
-      PH_SUB_CORR: ns_r <= ns_r - corr_ns_r;
-      PH_SUB_DELAY: ns_r <= ns_r - 32'({1'b0, delay_ns_r});
-      PH_ADD_FRAC: ns_r <= ns_r + 32'(frac_carry_r);
-      PH_NORM_B, PH_NORM_C, PH_NORM_D: begin
-        if (ns_r < 0) begin
-          ns_r    <= ns_plus;
-          carry_r <= carry_r - 4'sd1;
-        end else if (ns_minus >= 0) begin
-          ns_r    <= ns_minus;
-          carry_r <= carry_r + 4'sd1;
-        end
-      end
-      default: ;
-    endcase
+    norm_a_r      <= norm_a.value;
+    carry_a_r     <= CARRY_W'(norm_a.carry);
+    corr_sum_r    <= norm_a_r - corr_ns_r;
+    norm_b_r      <= norm_b.value;
+    carry_b_r     <= carry_a_r + CARRY_W'(norm_b.carry);
+    delay_sum_r   <= norm_b_r - 32'({1'b0, delay_ns_r});
+    norm_c_r      <= norm_c.value;
+    carry_c_r     <= carry_b_r + CARRY_W'(norm_c.carry);
+    frac_ns_sum_r <= norm_c_r + 32'(frac_carry_r);
+    offset_ns_r   <= norm_d.value[NS_W-1:0];
+    carry_d_r     <= carry_c_r + CARRY_W'(norm_d.carry);
   end
 
   // Add the carries to the seconds, low half then high half
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_SEC_LOW) begin
-      offset_ns_r <= ns_r[NS_W-1:0];
-      total_low_r <= {1'b0, sec_diff_r[HALF_SEC_W-1:0]} + {1'b0, HALF_SEC_W'(signed'(carry_r))};
-    end
-    if (phase_r == PH_SEC_HIGH) begin
-      total_sec_r <= {
-        sec_diff_r[SEC_W-1:HALF_SEC_W] + {HALF_SEC_W{carry_r[3]}}
-            + HALF_SEC_W'(total_low_r[HALF_SEC_W]),
-        total_low_r[HALF_SEC_W-1:0]
-      };
-    end
+    total_low_r <= {1'b0, sec_diff_r[HALF_SEC_W-1:0]} + {1'b0, HALF_SEC_W'(carry_d_r)};
+    total_sec_r <= {
+      sec_diff_r[SEC_W-1:HALF_SEC_W] + {HALF_SEC_W{carry_d_r[CARRY_W-1]}}
+          + HALF_SEC_W'(total_low_r[HALF_SEC_W]),
+      total_low_r[HALF_SEC_W-1:0]
+    };
   end
 
   // Form the offset below zero, its magnitude and the saturated whole ns
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_FORMS) begin
-      sec_zero_r           <= total_sec_r == '0;
-      sec_minus_one_r      <= total_sec_r == '1;
-      sec_plus_one_r       <= total_sec_r == SEC_W'(1);
-      sec_plus_two_r       <= total_sec_r == SEC_W'(2);
-      sec_minus_two_r      <= total_sec_r == SEC_W'(-2);
-      sec_minus_three_r    <= total_sec_r == SEC_W'(-3);
-      ns_zero_r            <= offset_ns_r == '0;
-      ns_below_r           <= 32'({2'b00, offset_ns_r}) - BILLION;
-      ns_up_r              <= NS_PER_SEC - offset_ns_r;
-      plus_one_r           <= 32'(offset_ns_r) + 32'(BILLION);
-      plus_two_r           <= 32'(offset_ns_r) + TWO_BILLION;
-      minus_two_r          <= 32'(offset_ns_r) - TWO_BILLION;
-      minus_three_r        <= 32'(offset_ns_r) - THREE_BILLION;
-      plus_two_saturates_r <= offset_ns_r >= P2_SAT_FROM;
-      minus_three_exact_r  <= offset_ns_r >= M3_EXACT_FROM;
-      negated_low_r        <= {1'b0, ~total_sec_r[HALF_SEC_W-1:0]} + 1'b1;
-    end
+    sec_zero_r           <= total_sec_r == '0;
+    sec_minus_one_r      <= total_sec_r == '1;
+    sec_plus_one_r       <= total_sec_r == SEC_W'(1);
+    sec_plus_two_r       <= total_sec_r == SEC_W'(2);
+    sec_minus_two_r      <= total_sec_r == SEC_W'(-2);
+    sec_minus_three_r    <= total_sec_r == SEC_W'(-3);
+    ns_zero_r            <= offset_ns_r == '0;
+    ns_below_r           <= 32'({2'b00, offset_ns_r}) - BILLION;
+    ns_up_r              <= NS_PER_SEC - offset_ns_r;
+    plus_one_r           <= 32'(offset_ns_r) + 32'(BILLION);
+    plus_two_r           <= 32'(offset_ns_r) + TWO_BILLION;
+    minus_two_r          <= 32'(offset_ns_r) - TWO_BILLION;
+    minus_three_r        <= 32'(offset_ns_r) - THREE_BILLION;
+    plus_two_saturates_r <= offset_ns_r >= P2_SAT_FROM;
+    minus_three_exact_r  <= offset_ns_r >= M3_EXACT_FROM;
+    negated_low_r        <= {1'b0, ~total_sec_r[HALF_SEC_W-1:0]} + 1'b1;
   end
 
   // Compare with the thresholds
@@ -365,38 +371,36 @@ module sag_ptp_servo
   assign lock_up_diff  = (NS_W + 1)'(lock_threshold_r) - {1'b0, ns_up_r};
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_COMPARE) begin
-      pos_below_step_r <= pos_step_diff[NS_W];
-      up_below_step_r  <= up_step_diff[NS_W];
-      up_above_step_r  <= step_up_diff[NS_W];
-      pos_below_lock_r <= pos_lock_diff[NS_W];
-      up_below_lock_r  <= up_lock_diff[NS_W];
-      up_above_lock_r  <= lock_up_diff[NS_W];
-      if (sec_zero_r) begin
-        last_offset_r <= 32'(offset_ns_r);
-      end else if (sec_minus_one_r) begin
-        last_offset_r <= ns_below_r;
-      end else if (sec_plus_one_r) begin
-        last_offset_r <= plus_one_r;
-      end else if (sec_plus_two_r) begin
-        last_offset_r <= plus_two_saturates_r ? OFFSET_MAX : plus_two_r;
-      end else if (sec_minus_two_r) begin
-        last_offset_r <= minus_two_r;
-      end else if (sec_minus_three_r) begin
-        last_offset_r <= minus_three_exact_r ? minus_three_r : OFFSET_MIN;
-      end else begin
-        last_offset_r <= total_sec_r[SEC_W-1] ? OFFSET_MIN : OFFSET_MAX;
-      end
-      if (sec_zero_r) begin
-        offset_q16_r <= {1'b0, offset_ns_r[STEP_THRESHOLD_W-1:0], frac_r};
-      end else begin
-        offset_q16_r <= {ns_below_r[STEP_THRESHOLD_W:0], frac_r};
-      end
-      negated_sec_r <= {
-        ~total_sec_r[SEC_W-1:HALF_SEC_W] + HALF_SEC_W'(negated_low_r[HALF_SEC_W]),
-        negated_low_r[HALF_SEC_W-1:0]
-      };
+    pos_below_step_r <= pos_step_diff[NS_W];
+    up_below_step_r  <= up_step_diff[NS_W];
+    up_above_step_r  <= step_up_diff[NS_W];
+    pos_below_lock_r <= pos_lock_diff[NS_W];
+    up_below_lock_r  <= up_lock_diff[NS_W];
+    up_above_lock_r  <= lock_up_diff[NS_W];
+    if (sec_zero_r) begin
+      last_offset_r <= 32'(offset_ns_r);
+    end else if (sec_minus_one_r) begin
+      last_offset_r <= ns_below_r;
+    end else if (sec_plus_one_r) begin
+      last_offset_r <= plus_one_r;
+    end else if (sec_plus_two_r) begin
+      last_offset_r <= plus_two_saturates_r ? OFFSET_MAX : plus_two_r;
+    end else if (sec_minus_two_r) begin
+      last_offset_r <= minus_two_r;
+    end else if (sec_minus_three_r) begin
+      last_offset_r <= minus_three_exact_r ? minus_three_r : OFFSET_MIN;
+    end else begin
+      last_offset_r <= total_sec_r[SEC_W-1] ? OFFSET_MIN : OFFSET_MAX;
     end
+    if (sec_zero_r) begin
+      offset_q16_r <= {1'b0, offset_ns_r[STEP_THRESHOLD_W-1:0], frac_r};
+    end else begin
+      offset_q16_r <= {ns_below_r[STEP_THRESHOLD_W:0], frac_r};
+    end
+    negated_sec_r <= {
+      ~total_sec_r[SEC_W-1:HALF_SEC_W] + HALF_SEC_W'(negated_low_r[HALF_SEC_W]),
+      negated_low_r[HALF_SEC_W-1:0]
+    };
   end
 
   // Decide between a step and the loop
@@ -410,16 +414,14 @@ module sag_ptp_servo
   assign lock_neg  = (frac_r == '0) ? up_below_lock_r : !up_above_lock_r;
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_DECIDE) begin
-      do_step_r <= fresh_r || !time_valid_r || !(small_pos || small_neg);
-      lock_ok_r <= sec_zero_r ? lock_pos : lock_neg;
-      if (!total_sec_r[SEC_W-1]) begin
-        step_r <= '{negative: 1'b1, sec: total_sec_r, ns: offset_ns_r};
-      end else if (!ns_zero_r) begin
-        step_r <= '{negative: 1'b0, sec: ~total_sec_r, ns: ns_up_r};
-      end else begin
-        step_r <= '{negative: 1'b0, sec: negated_sec_r, ns: '0};
-      end
+    do_step_r <= fresh_r || !time_valid_r || !(small_pos || small_neg);
+    lock_ok_r <= sec_zero_r ? lock_pos : lock_neg;
+    if (!total_sec_r[SEC_W-1]) begin
+      step_r <= '{negative: 1'b1, sec: total_sec_r, ns: offset_ns_r};
+    end else if (!ns_zero_r) begin
+      step_r <= '{negative: 1'b0, sec: ~total_sec_r, ns: ns_up_r};
+    end else begin
+      step_r <= '{negative: 1'b0, sec: negated_sec_r, ns: '0};
     end
   end
 
@@ -428,7 +430,7 @@ module sag_ptp_servo
     if (!i_rst_n) begin
       mult_valid_r <= 1'b0;
     end else begin
-      mult_valid_r <= busy_r && (phase_r >= PH_DECIDE) && (phase_r < PH_INTEGRAL);
+      mult_valid_r <= busy_r && (phase_r >= PH_DECIDE) && (phase_r < PH_TERMS_HELD);
     end
   end
 
@@ -456,25 +458,23 @@ module sag_ptp_servo
       .o_term  (i_term)
   );
 
-  // Update the integral, then the adjustment, each clamped to the limit
+  // Update the integral, then the adjustment, each clamped to the limit. These
+  // stages run in every cycle and settle while the terms hold, which keeps the
+  // phase decode off their adders.
   always_ff @(posedge i_clk) begin
-    unique case (phase_r)
-      PH_INTEGRAL: sum_r <= integral_r - ADJ_W'(i_term);
-      PH_ADJUST: sum_r <= integral_new_r - ADJ_W'(p_term);
-      default: ;
-    endcase
+    integral_sum_r <= integral_r - ADJ_W'(i_term);
+    adjust_sum_r   <= integral_new_r - ADJ_W'(p_term);
   end
 
-  assign over_r  = clamp_r - sum_r;
-  assign under_r = sum_r + clamp_r;
+  assign integral_over  = clamp_r - integral_sum_r;
+  assign integral_under = integral_sum_r + clamp_r;
+  assign adjust_over    = clamp_r - adjust_sum_r;
+  assign adjust_under   = adjust_sum_r + clamp_r;
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PH_INTEGRAL_CLAMP) begin
-      integral_new_r <= over_r < 0 ? clamp_r : (under_r < 0 ? -clamp_r : sum_r);
-    end
-    if (phase_r == PH_ADJUST_CLAMP) begin
-      adjust_new_r <= over_r < 0 ? clamp_r : (under_r < 0 ? -clamp_r : sum_r);
-    end
+    integral_new_r <= (integral_over < 0) ? clamp_r :
+        ((integral_under < 0) ? -clamp_r : integral_sum_r);
+    adjust_new_r <= (adjust_over < 0) ? clamp_r : ((adjust_under < 0) ? -clamp_r : adjust_sum_r);
   end
 
   // Run the holdover timer while the servo is on
