@@ -1141,11 +1141,13 @@ owners), because only then does a window go on across the switch. Otherwise a
 frame that ran past the boundary would end in the window of another stream.
 The classes that the port does not schedule are capped at the distance to the
 boundary plus the time for which entry 0 of the new list keeps them open,
-which is zero when entry 0 closes them. The first switch after reset has no
-tail owner, so the scheduled classes take no extension. Until that switch no
-class of the port counts as scheduled, and every class follows the rule of the
-unscheduled ones, with the default gate register and hold released as the old
-state.
+which is zero when entry 0 closes them. They take no extension when the new
+list schedules one of them on the port, because they share one time until
+close, and a frame of that class that ran past the boundary could reach a
+window that the new list gives to a stream of its class. No class takes an
+extension at the first switch after reset. Until that switch no class of the
+port counts as scheduled, so every class is capped at the distance to the
+boundary, with the default gate register and hold released as the old state.
 
 The decision, the late flag and the switch follow the time of the output
 cycles as defined under time and gate execution, so in holdover they use the
