@@ -2450,10 +2450,11 @@ Signal                 Width           Meaning
 ``o_time_valid``       1               the same as ``o_ptp_valid``
 ``o_step_count``       8               step count, changes in the cycle that
                                        shows a set or step
-``o_adjust_in_force``  32, signed      clamp(A, -L, L) of the adjustment
-                                       register A and limit L of the previous
-                                       cycle
-``o_clamp``            32              the limit L in force
+``o_adjust_in_force``  32, signed      in cycle n, clamp(A, -L, L) of the last
+                                       adjustment A that reached the clock in
+                                       cycle n - 2 or earlier and the limit L
+                                       of inc(n - 1)
+``o_clamp``            32              in cycle n, the limit L of inc(n)
 ``o_cmd_busy``         1               high from cycle X + 1 to X +
                                        ``CLOCK_LAG`` after a command in cycle X
 ``o_nominal_busy``     1               high from cycle X + 1 to X +
@@ -2696,9 +2697,10 @@ one event. The copy takes the new value, and the event's number is that value
 in binary, so the first SFD after a reset is numbered 1. The capture takes
 ``o_time`` and ``o_step_count`` of that cycle.
 
-Call e1 the first core edge after the MAC edge at which the count changes. The
-capture cycle begins at core edge e1 + ``SYNC_STAGES`` + 1, or one edge later
-when the first synchronizer flop misses the change. The time of the capture is
+Number the core edges after the MAC edge at which the count changes 1, 2, 3
+and so on. The capture cycle begins at edge ``SYNC_STAGES`` + 1 (edge 3 at the
+defaults), or at the next edge when the first synchronizer flop misses the
+change. The time of the capture is
 therefore 2 to 4 cycles after the MAC edge at the defaults, and ``COMP``
 removes that latency and the PHY's.
 
@@ -2819,8 +2821,8 @@ Every record that the store takes (``o_grant_valid``), whether the FIFO has
 room or not, with the port ``SLAVE.PORT``, the receive direction, messageType 0
 and domainNumber ``SLAVE.DOMAIN`` is written into the table with its
 sequenceId, seconds, nanoseconds and step count, at the end of the cycle in
-which the store takes it. A valid slot with the same
-sequenceId is overwritten. Otherwise the slot at the write pointer is written
+which the store takes it. A valid slot with the same sequenceId is
+overwritten. Otherwise the slot at the write pointer is written
 and the pointer advances by one modulo ``SYNC_SLOTS``, so the oldest Sync is
 replaced. A slot is valid from its first write until the core reset or an
 accepted ``SLAVE`` write, which clear every slot and the pointer.
@@ -2893,7 +2895,7 @@ clock's limit in cycle X, the loop computes
 The floor is an arithmetic shift toward minus infinity. The products are exact,
 below 2^56 in magnitude, and the integral is clamped like the adjustment, so it
 never winds up. The result cycle sends the adjustment to the clock, even when
-it is unchanged. The multiplies use three 16 x 16 products each over several
+it is unchanged. Each multiply is built of 16 x 8 products over several
 stages, and no stage holds more than one multiply or one 32-bit add.
 
 Lock and holdover
@@ -3260,8 +3262,10 @@ Accesses that meet
 Interrupt
 ---------
 
-``IRQ_STATUS`` holds sticky event bits, cleared by writing 1. ``o_irq`` follows
-``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+``IRQ_STATUS`` holds sticky event bits, cleared by writing 1. An event that a
+unit signals in cycle n (a servo event pulse, a record entering or dropped)
+sets its bit from cycle n + 1. ``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE``
+one cycle later.
 
 ===  ===============  ===========================================
 Bit  Name             Set when
