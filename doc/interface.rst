@@ -2698,11 +2698,10 @@ in binary, so the first SFD after a reset is numbered 1. The capture takes
 ``o_time`` and ``o_step_count`` of that cycle.
 
 Number the core edges after the MAC edge at which the count changes 1, 2, 3
-and so on. The capture cycle begins at edge ``SYNC_STAGES`` + 1 (edge 3 at the
+and so on. The capture cycle begins at edge ``SYNC_STAGES`` + 2 (edge 4 at the
 defaults), or at the next edge when the first synchronizer flop misses the
-change. The time of the capture is
-therefore 2 to 4 cycles after the MAC edge at the defaults, and ``COMP``
-removes that latency and the PHY's.
+change. The time of the capture is therefore 3 to 5 cycles after the MAC edge
+at the defaults, and ``COMP`` removes that latency and the PHY's. 
 
 A quiet window is every cycle in which the synchronized flag is set, and the
 ``QUIET_CYCLES`` cycles after it falls. A quiet window also covers the first
