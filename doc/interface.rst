@@ -2701,7 +2701,7 @@ Number the core edges after the MAC edge at which the count changes 1, 2, 3
 and so on. The capture cycle begins at edge ``SYNC_STAGES`` + 2 (edge 4 at the
 defaults), or at the next edge when the first synchronizer flop misses the
 change. The time of the capture is therefore 3 to 5 cycles after the MAC edge
-at the defaults, and ``COMP`` removes that latency and the PHY's. 
+at the defaults, and ``COMP`` removes that latency and the PHY's.
 
 A quiet window is every cycle in which the synchronized flag is set, and the
 ``QUIET_CYCLES`` cycles after it falls. A quiet window also covers the first
