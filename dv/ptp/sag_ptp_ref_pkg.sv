@@ -375,7 +375,7 @@ package sag_ptp_ref_pkg;
         adjust_counting = adjust_changes[0].value;
         void'(adjust_changes.pop_front());
       end
-      while (register_changes.size() != 0 && register_changes[0].at <= cycle) begin
+      while (register_changes.size() != 0 && register_changes[0].at < cycle) begin
         adjust_register = register_changes[0].value;
         void'(register_changes.pop_front());
       end
@@ -386,7 +386,8 @@ package sag_ptp_ref_pkg;
       now = time_add_inc(now, inc);
       crossed = (now.sec != previous.sec);
 
-      // Adjustment in force shows the register and limit of the previous cycle
+      // Adjustment in force of the next cycle: the adjustment that reached the clock two
+      // cycles before it, clamped by the limit of this cycle's increment
       adjust_force = clamp(adjust_register, limit);
       cycle++;
 
@@ -875,21 +876,26 @@ package sag_ptp_ref_pkg;
       results.push_back(r);
     endfunction
 
-    // Holdover timer in cycle at, 1 when the clock must be invalidated
-    function bit tick(longint at);
+    // Holdover timer in cycle at, 1 when the clock must be invalidated in the next cycle. An
+    // entry or the limit reached in the cycle before the result cycle of a sample that is not
+    // dropped is ignored, which the caller tells with result_next.
+    function bit tick(longint at, bit result_next);
       longint value;
       if (!enabled || !timer_running) return 0;
       value = at - restart_cycle;
       if (!holdover && value >= 1024 * holdover_timeout) begin
+        if (result_next) return 0;
         holdover = 1;
-        holdover_events.push_back(at);
-        lose_lock(at);
+        holdover_events.push_back(at + 1);
+        if (locked) lost_events.push_back(at + 1);
+        locked = 0;
         run_count = 0;
-        restart_cycle = at;
+        restart_cycle = at + 1;
         return 0;
       end
       if (holdover && value >= 1024 * holdover_limit) begin
-        invalid_events.push_back(at);
+        if (result_next) return 0;
+        invalid_events.push_back(at + 1);
         timer_running = 0;
         return 1;
       end
