@@ -21,6 +21,10 @@ PROOFS=(
   "banks|sag_banks.sby||prove, k-induction depth 4"
   "ingress_filter|sag_ingress_filter.sby|prove|prove, k-induction depth 4"
   "ingress_filter_bmc|sag_ingress_filter.sby|bmc|bmc, depth 48"
+  "frer_interlock|sag_frer.sby|interlock|prove, k-induction depth 10"
+  "frer_order|sag_frer.sby|order|prove, k-induction depth 12"
+  "frer_wait|sag_frer.sby|wait|prove, abc pdr, unbounded"
+  "frer_sweep|sag_frer.sby|sweep|prove, k-induction depth 12"
 )
 
 # Proofs that fail on the RTL and stay listed until it is fixed
