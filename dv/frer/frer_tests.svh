@@ -1662,6 +1662,152 @@
             "model: latent errors missing");
     endtask
 
+    // Size register
+
+    // Handle width, path count and history that the specification gives for this size
+    function logic [31:0] sizes_expected();
+      return {8'd32, 16'(STREAMS), 8'(PORTS)};
+    endfunction
+
+    // Read SIZES and compare it with the bench's parameters
+    task sizes_read(string what, output logic [31:0] value);
+      logic err;
+      int unsigned waits;
+      apb_access(0, FA_SIZES, 0, value, err, waits);
+      if (err || waits != 0 || value !== sizes_expected())
+        fail($sformatf("%s: SIZES 0x%08h error %b waits %0d, expected 0x%08h", what, value, err,
+                       waits, sizes_expected()));
+      else note($sformatf("%s: SIZES 0x%08h, PORTS %0d STREAMS %0d HISTORY_MAX %0d", what, value,
+                          value[7:0], value[23:8], value[31:24]));
+    endtask
+
+    task t_sizes();
+      logic [31:0] value;
+      logic [31:0] data;
+      logic err;
+      int unsigned waits;
+      int unsigned ports;
+      int unsigned streams;
+      int unsigned history;
+      frer_cfg_t cfg;
+      bench_start("frer_sizes");
+
+      // Check the value of the specification's two sizes
+      if (PORTS == 8 && STREAMS == 256)
+        check(sizes_expected() == 32'h2001_0008, "SIZES of the full size differs from 0x2001_0008");
+      if (PORTS == 2 && STREAMS == 16)
+        check(sizes_expected() == 32'h2000_1002, "SIZES of 2 ports and 16 streams differs from 0x2000_1002");
+      sizes_read("after the walk", value);
+
+      // Refuse writes, ADDR with every strobe and STRB with fewer
+      apb_write(FA_SIZES, ~sizes_expected(), "SIZES inverted");
+      apb_write(FA_SIZES, 32'h0, "SIZES zero");
+      apb_expect(FA_APB_ERR, FERR_ADDR, 32'hf, "APB_ERR after a write of SIZES");
+      for (int i = 0; i < 4; i++) begin
+        logic [3:0] strobe;
+        strobe = (i == 0) ? 4'h1 : (i == 1) ? 4'h7 : (i == 2) ? 4'he : 4'h0;
+        apb_pace(1, strobe);
+        apb_write(FA_SIZES, 32'hffff_ffff, $sformatf("SIZES with strobes 0x%0h", strobe));
+        apb_pace(1, 4'hf);
+        apb_expect(FA_APB_ERR, FERR_STRB, 32'hf, "APB_ERR after a partial write of SIZES");
+      end
+      sizes_read("after the refused writes", value);
+      apb_write(FA_IRQ_ENABLE, 32'(1 << IRQ_CMD_DONE), "IRQ_ENABLE");
+      apb_expect(FA_APB_ERR, FERR_STRB, 32'hf, "APB_ERR after an accepted write");
+
+      // Configure the last handle with the largest path count and history it gives
+      ports = value[7:0];
+      streams = value[23:8];
+      history = value[31:24];
+      cfg = make_cfg(MODE_RECOVER, ALG_VECTOR, history, ports);
+      set_cfg(streams - 1, cfg);
+      read_stream(streams - 1, "largest sizes");
+      port_send(0, streams - 1, 1'b1, 16'd7, cycle);
+      port_send(ports - 1, streams - 1, 1'b1, 16'd7 + 16'(history - 1), cycle + 20);
+      wait_drain();
+      expect_count(reason_seen[streams-1][RSN_PASSED], 2, "frames of the last handle passed");
+
+      // Refuse one above each size
+      cfg.paths = PATHS_W'(ports + 1);
+      stage_cfg(cfg);
+      apb_write(FA_CMD, {16'd0, 8'(streams - 1), 5'd0, 3'(CMD_WRITE_CFG)}, "paths above PORTS");
+      cfg.paths = PATHS_W'(ports);
+      cfg.history = HIST_LEN_W'(history + 1);
+      stage_cfg(cfg);
+      apb_write(FA_CMD, {16'd0, 8'(streams - 1), 5'd0, 3'(CMD_WRITE_CFG)},
+                "history above HISTORY_MAX");
+      if (streams < 256)
+        apb_write(FA_CMD, {16'd0, 8'(streams), 5'd0, 3'(CMD_READ)}, "read of handle STREAMS");
+      read_stream(streams - 1, "after the refused commands");
+
+      // Read it in the walk after a reset, and after the walk
+      apply_reset(4, 0);
+      apb_access(0, FA_SIZES, 0, data, err, waits);
+      check(!init_done, "walk ended before the first read");
+      check(!err && data === sizes_expected(),
+            $sformatf("SIZES in the walk 0x%08h error %b, expected 0x%08h", data, err,
+                      sizes_expected()));
+      note($sformatf("in the walk: SIZES 0x%08h", data));
+      wait_init();
+      sizes_read("after a reset", value);
+      apb_write(FA_IRQ_ENABLE, 32'(1 << IRQ_CMD_DONE), "IRQ_ENABLE");
+    endtask
+
+    // Vector window edges
+
+    // Directed value on seed 1, a draw from lo to hi on any other
+    function int unsigned draw(string what, int unsigned directed, int unsigned lo,
+                               int unsigned hi);
+      return drawn(what, seed == 1 ? directed : $urandom_range(lo, hi));
+    endfunction
+
+    // Frames at both edges of the window of one vector stream, one port after the other:
+    // the first number B, B-(H-1) unseen, B-(H-1) again, B-H, B+(H-1), B+(H-1)+H, B+(H-1)
+    task edge_frames(int unsigned stream, int unsigned history, logic [15:0] first,
+                     int unsigned p);
+      logic [15:0] numbers[7];
+      frer_reason_e reasons[7];
+      numbers = '{first, first - 16'(history - 1), first - 16'(history - 1), first - 16'(history),
+                  first + 16'(history - 1), first + 16'(2 * history - 1), first + 16'(history - 1)};
+      reasons = '{RSN_PASSED, RSN_PASSED, RSN_DUPLICATE, RSN_ROGUE, RSN_PASSED, RSN_ROGUE,
+                  RSN_DUPLICATE};
+      set_cfg(stream, make_cfg(MODE_RECOVER, ALG_VECTOR, history, 2));
+      clear_tallies();
+      log_answers = 1;
+      foreach (numbers[i]) port_send((p + i) % PORTS, stream, 1'b1, numbers[i], cycle + 5 + 30 * i);
+      wait_drain();
+      log_answers = 0;
+      expect_count(answer_log.size(), 7, $sformatf("answers of stream %0d", stream));
+      foreach (answer_log[i]) begin
+        if (i >= 7) break;
+        check(answer_log[i].seq == numbers[i] && answer_log[i].answer.reason == reasons[i],
+              $sformatf("history %0d frame %0d number %0d: reason %0d, expected %0d", history, i,
+                        answer_log[i].seq, answer_log[i].answer.reason, reasons[i]));
+      end
+
+      // Counts of the specification's vector table, with no number behind the first one lost
+      expect_count(m_cnt[stream][CNT_PASSED], 3, $sformatf("history %0d passed", history));
+      expect_count(m_cnt[stream][CNT_DISCARDED], 2, $sformatf("history %0d discarded", history));
+      expect_count(m_cnt[stream][CNT_ROGUE], 2, $sformatf("history %0d rogue", history));
+      expect_count(m_cnt[stream][CNT_OUT_OF_ORDER], history == 2 ? 1 : 2,
+                   $sformatf("history %0d out of order", history));
+      expect_count(m_cnt[stream][CNT_LOST], 0, $sformatf("history %0d lost", history));
+      read_stream(stream, $sformatf("history %0d edges", history));
+    endtask
+
+    task t_history_edges();
+      int unsigned middle;
+      bench_start("frer_history_edges");
+      apb_write(FA_CTRL, 0, "CTRL");
+
+      // Shortest and longest history across the wrap, and one between
+      edge_frames(stream_handle(170), 2, 16'(draw("short_first", 0, 0, 65_535)), 0);
+      edge_frames(stream_handle(171), HISTORY_MAX,
+                  16'(draw("long_first", 65_530, 0, 65_535)), 1);
+      middle = draw("middle_history", 8, 3, HISTORY_MAX - 1);
+      edge_frames(stream_handle(172), middle, 16'(draw("middle_first", 40_000, 0, 65_535)), 0);
+    endtask
+
     // Run the test of the given name
     task dispatch(string name, output bit found);
       found = 1;
@@ -1684,6 +1830,8 @@
         "frer_random": t_random();
         "frer_arb_turn": t_arb_turn();
         "frer_latent_irq": t_latent_irq();
+        "frer_sizes": t_sizes();
+        "frer_history_edges": t_history_edges();
         default: found = 0;
       endcase
     endtask

@@ -283,7 +283,10 @@
       if (read_err || code !== 32'(expected))
         fail($sformatf("%s write 0x%08h to 0x%03h: APB_ERR %0d, expected %0d", what, data, addr,
                        code, expected));
-      else note($sformatf("%s write to 0x%03h refused with code %0d", what, addr, expected));
+      else begin
+        note($sformatf("%s write to 0x%03h refused with code %0d", what, addr, expected));
+        cover_refusal(1, addr, expected);
+      end
     endtask
 
     task apb_read(logic [11:0] addr, output logic [31:0] data, input string what = "");
@@ -306,6 +309,7 @@
         if (code !== 32'(expected))
           fail($sformatf("%s read of 0x%03h: APB_ERR %0d, expected %0d", what, addr, code,
                          expected));
+        else cover_refusal(0, addr, expected);
       end
     endtask
 

@@ -194,12 +194,15 @@
     frer_op_t op;
     frer_answer_t answer;
     frer_counters_t counters_before;
+    frer_state_t state_before;
     op = '0;
     op.kind = OPK_VISIT;
     for (int s = 0; s < STREAMS; s++) begin
       op.handle = HANDLE_W'(s);
       counters_before = m_cnt[s];
+      state_before = m_state[s];
       answer = ref_apply(op, '0, PORTS, m_cfg[s], m_state[s], m_cnt[s]);
+      cover_visit(m_cfg[s], state_before, counters_before, m_cnt[s], answer.latent_fail);
       for (int i = CNT_RESETS; i < COUNTERS; i++)
         counter_totals[i] += longint'(m_cnt[s][i] - counters_before[i]);
       if (answer.latent_fail) begin
@@ -223,6 +226,7 @@
     op.cmd = cmd_op;
     op.handle = HANDLE_W'(cmd_handle);
     mode_before = m_cfg[cmd_handle].mode;
+    cover_command(cmd_op, cmd_handle);
     void'(ref_apply(op, cmd_cfg, PORTS, m_cfg[cmd_handle], m_state[cmd_handle],
                     m_cnt[cmd_handle]));
     window_check(cmd_handle, mode_before, $sformatf("command %0d", cmd_op));
@@ -250,6 +254,7 @@
     frer_answer_t seen;
     frer_mode_e mode_before;
     frer_counters_t counters_before;
+    frer_state_t state_before;
     longint latency;
     answer_log_t entry;
 
@@ -287,6 +292,7 @@
     op.seq = req.seq;
     mode_before = m_cfg[req.stream].mode;
     counters_before = m_cnt[req.stream];
+    state_before = m_state[req.stream];
     expected = ref_apply(op, '0, PORTS, m_cfg[req.stream], m_state[req.stream],
                          m_cnt[req.stream]);
     for (int i = 0; i < COUNTERS; i++)
@@ -308,6 +314,7 @@
       fail($sformatf("port %0d stream %0d seq %0d%s: answer %s, expected %s", p, req.stream,
                      req.seq, req.has_seq ? "" : " untagged", answer_text(seen),
                      answer_text(expected)));
+    else cover_frame(m_cfg[req.stream], state_before, req.has_seq, req.seq, expected);
 
     // Tallies
     answers++;

@@ -173,6 +173,7 @@ module tb_frer_top #(
   endtask
 
   `include "tb_frer_monitor.svh"
+  `include "tb_frer_coverage.svh"
   `include "tb_frer_bench.svh"
   `include "frer_tests.svh"
 
