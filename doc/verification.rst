@@ -69,23 +69,30 @@ express window opens.
 The wire monitor also follows every express frame through the windows of the
 list in force, one output cycle at a time and in the whole ns that the block
 reckons in, from the first bit at the start of the cycle after the pop to
-``8 * (bytes + 20)`` ns later. While the frame's class is scheduled, a stream
-frame must stay inside a window of its own stream, and a frame of no stream
-must touch no window. In the cycle of a switch, the part before the boundary is
-held against the old list and the rest against the new one. A frame that meets
-a resynchronization is not followed further, because the step moves the
+``8 * (bytes + 20)`` ns later. A stream frame must stay inside a window of its
+own stream, and a frame of no stream must touch no window, whatever its class.
+In the cycle of a switch, the part before the boundary is held against the old
+list and the rest against the new one. A frame that meets a
+resynchronization is not followed further, because the step moves the
 schedule under it, and a summary line of every test gives the number of frames
 followed, flagged and left unfollowed. Only express frames are followed,
-because a scheduled class must be express.
+because hold keeps preemptable fragments out of the windows, which the check at
+every window opening covers.
 
-With this check, 36 existing top-level tests were run on the RTL of commit
-26bf610 (``make test`` with ``ONLY``, two jobs, 38 runs): every ``switch_``,
+With this check, 42 existing top-level tests were run on the RTL of commit
+26bf610 (``make test`` with ``ONLY``, two jobs, 44 runs): every ``switch_``,
 ``step_`` and ``stream_`` test, ``traffic_random`` on seeds 1 to 3, the four
 ``target_babble`` tests, ``babbler_own_gate``, ``review_wrong_port_babble``,
-both ``review_`` express cap tests and ``overrun_hold_advance``. All passed
+``review_stranded_frame``, both ``review_`` express cap tests,
+``overrun_hold_advance``, ``zero_slack``, both ``inversion_`` tests,
+``reset_mid_traffic`` and ``filter_after_reject``, with the seven tests of the
+2-port testbench. The 8-port runs followed 8,204 express frames. All passed
 except ``switch_old_wrap_flood``, whose express frames of class 7 belong to no
 stream and are sent in the window of stream 1. The other top-level tests were
-not run with it.
+not run with it. On the RTL of commit e4433de, from before the close time extension
+needed the same stream on both sides of the boundary, the check fails
+``switch_wrap_same_class`` and ``switch_wrap_closed_class`` on the frame of
+stream 0 in the window of stream 1.
 
 The filter monitor checks every response against the model's active filter
 table and placement records. A request accepted before the switch cycle whose

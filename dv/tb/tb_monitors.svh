@@ -74,7 +74,6 @@
   } wire_frame_t;
 
   shortint     slot_owner[2][PORTS][SLOTS];
-  logic [7:0]  owner_sched[2][PORTS];
   int          owner_bank;
   longint      owner_switch_cycle;
   logic [127:0] owner_switch_ns;
@@ -181,17 +180,14 @@
   endfunction
 
   function automatic void clear_owners(int bank);
-    for (int p = 0; p < PORTS; p++) begin
-      owner_sched[bank][p] = '0;
+    for (int p = 0; p < PORTS; p++)
       for (int s = 0; s < SLOTS; s++) slot_owner[bank][p][s] = -1;
-    end
   endfunction
 
   // Take the window owners of the active bank of the model after a switch in cycle k
   function automatic void take_owners(longint k);
     int bank = 1 - owner_bank;
     clear_owners(bank);
-    for (int p = 0; p < PORTS; p++) owner_sched[bank][p] = model.active_cfg.port_cfg[p].sched;
     for (int i = 0; i < STREAMS; i++) begin
       logic [63:0] word = model.ft_active[i];
       int unsigned count;
@@ -874,11 +870,11 @@
     if (wire_frame[p].unchecked) window_unchecked++;
   endfunction
 
-  // An express frame of a class that the list in force schedules must lie in a window of its
-  // own stream. The frame's first bit goes out at the start of the cycle after its pop, and the
-  // block reckons in whole ns, so output cycle k covers its whole ns from t(k) to t(k+1). A
-  // frame that meets a resynchronization is not followed further, because a time step moves
-  // the schedule under it.
+  // A stream frame must lie in a window of its own stream in the list in force, and a frame of
+  // no stream in no window. The frame's first bit goes out at the start of the cycle after its
+  // pop, and the block reckons in whole ns, so output cycle k covers its whole ns from t(k) to
+  // t(k+1). A frame that meets a resynchronization is not followed further, because a time
+  // step moves the schedule under it.
   function automatic void check_wire_cycle(int p, longint k);
     logic [127:0] from_ns;
     logic [127:0] to_ns;
@@ -896,8 +892,7 @@
         int unsigned pos = position_of(z);
         int owner = slot_owner[bank][p][pos / SLOT_NS];
         string where;
-        if (!owner_sched[bank][p][wire_frame[p].cls] || owner == wire_frame[p].stream) continue;
-        if (owner < 0 && wire_frame[p].stream < 0) continue;
+        if (owner == wire_frame[p].stream) continue;
         where = owner < 0 ? "outside every window" : $sformatf("in the window of stream %0d", owner);
         wire_frame[p].flagged = 1;
         window_faults++;
@@ -978,7 +973,7 @@
                    switch_cycle_errors));
     note($sformatf("wire: %0d scheduled starts, %0d outside, worst start %0d ns, %0d opens, %0d with a fragment",
                    wire_checked, wire_outside, worst_start_delay, window_opens, fragments_at_open));
-    note($sformatf("windows: %0d express frames followed, %0d of a scheduled class outside their own stream's window, %0d not followed across a resynchronization",
+    note($sformatf("windows: %0d express frames followed, %0d outside their own stream's window, %0d not followed across a resynchronization",
                    window_frames, window_faults, window_unchecked));
     for (int p = 0; p < PORTS; p++)
       if (hold_early_cycles[p] != 0 || hold_late_cycles[p] != 0)
