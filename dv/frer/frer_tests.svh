@@ -627,6 +627,13 @@
       plan_path(5, 112, 16'd100, 1500, cycle + 10, 24.0, 5);
       wait_cycles(500);
 
+      // Every command on a stream without frames while the others carry them
+      set_cfg(113, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
+      run_cmd(CMD_RESET_GEN, 113, "reset generation beside traffic");
+      run_cmd(CMD_RESET_RCVY, 113, "reset recovery beside traffic");
+      run_cmd(CMD_CLEAR_CNT, 113, "clear counters beside traffic");
+      read_stream(113, "beside traffic");
+
       // Every command while frames are in flight, each followed by a read-back of every stream
       cfg = make_cfg(MODE_RECOVER, ALG_VECTOR, 24, 2, 8'h0f, 8'h0e);
       set_cfg(110, cfg);
