@@ -328,6 +328,10 @@ switch, step and single-stream tests of the list) passed all 72 runs on the
 RTL of commit 6ff1cca, which is the RTL on main. The other tests of the
 list, and every seed after 4, were not run again on it.
 
+``make regress SEEDS=20 ONLY=frer.frer_random`` passed all 20 runs on
+commit 7b01c5a, whose FRER RTL is that of commit 26bf610 (the ``SIZES``
+register) with the RAM wrapper of commit c759439.
+
 Unit testbenches
 ----------------
 
@@ -640,7 +644,7 @@ bound of 88 cycles, the parity of the issue cycles and the order of answers
 per channel.
 
 ``dv/frer_small`` runs the same bench at 2 ports and 16 streams, with a
-smoke set of six tests.
+smoke set of seven tests.
 
 .. list-table::
    :header-rows: 1
@@ -673,8 +677,9 @@ smoke set of six tests.
        a healthy pair never does, latent resets count, and ``o_irq`` follows
        ``IRQ_STATUS.LATENT``
    * - ``frer_cmd_midtraffic``
-     - every command on a stream with frames in flight, and a command refused
-       while another runs
+     - every command on a stream with frames in flight and on a stream
+       without frames beside that traffic, and a command refused while
+       another runs
    * - ``frer_reset_midtraffic``
      - reset with requests in flight on every channel, answers checked
        against their tags, an APB access in the first cycle after reset, and
@@ -691,6 +696,15 @@ smoke set of six tests.
        on one stream
    * - ``frer_random``
      - random streams, modes, algorithms, paths and commands on seeds 1 to 3
+   * - ``frer_history_edges``
+     - frames just inside and just outside both edges of the vector window,
+       at histories 2 and 32 across the wrap and at one history from 3 to 31,
+       with the reasons and counts of the specification's vector table
+   * - ``frer_sizes``
+     - ``SIZES`` against the bench's size, in the walk and after it, writes
+       refused with ``ADDR`` and with ``STRB``, and the last handle
+       configured with the path count and history it gives, one above each
+       being refused
    * - ``frer_reset_outputs_known``
      - the reset values of the outputs, registers and streams, also run on
        the netlist from X (see Netlist tests)
@@ -703,4 +717,102 @@ model of their own.
 ``make model`` checks the two Murphi models of ``model/`` (see
 ``model/README.rst``). It runs outside CI, because it needs the rumur package
 and several minutes. The FRER rows of the mutant table are M33 to M59 and
-M62 to M64. Coverage and proofs of the FRER top are not run yet.
+M62 to M64. Proofs of the FRER top are not run yet.
+
+FRER functional coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FRER testbench holds the covergroups of ``dv/frer/tb_frer_coverage.svh``.
+They are sampled from the reference model and from what the ports give: every
+answer once it matches the model, every sweep visit of a recover stream as
+the model applies it, every command in the cycle it takes effect, and every
+refusal whose code ``APB_ERR`` gave as expected. They run in the simulator
+as well as in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_frer_answer``
+     - every answer
+     - mode, algorithm, reason and their cross, whose bins
+       ``recover_x_vector_x_tagless_pass`` to ``recover_x_match_x_tagless_drop``
+       hold the frames without an R-TAG
+   * - ``cg_frer_history``
+     - every tagged frame that vector recovery decides with ``TAKE_ANY``
+       clear
+     - history of 2, 3 to 31 and 32, ``delta`` inside the window, at
+       ``H-1``, at ``H``, at ``-(H-1)`` and at ``-H``, the reason (passed,
+       duplicate, rogue), and history crossed with each
+   * - ``cg_frer_wrap``
+     - every frame whose number crosses from 65,535 to 0
+     - a generated 65,535, a vector frame ahead and one behind across the
+       wrap, and a match frame ahead across it
+   * - ``cg_frer_timeout``
+     - every visit of a recover stream
+     - ``TAKE_ANY`` set, a countdown, a timeout reset, crossed with the
+       algorithm
+   * - ``cg_frer_latent``
+     - every visit of a recover stream with ``LATENT_EN`` set
+     - latent test passed, test failed, latent error reset
+   * - ``cg_frer_command``
+     - every command
+     - opcode, and whether accepted frames wait for their answer on its own
+       stream, only on other streams or on none, and their cross
+   * - ``cg_frer_refusal``
+     - every refused access
+     - ``BUSY``, ``OPCODE``, ``RANGE`` of ``CMD`` and of ``TICK_CYCLES``,
+       ``STRB``, and ``ADDR`` of a read and of a write
+
+``BENCHES=frer make coverage`` on commit 7b01c5a gave 108 of 137 bins. It
+runs ``frer_random`` on seed 1 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_frer_answer``
+     - 25 of 54 (mode 3 of 3, algorithm 2 of 2, reason 7 of 7, cross 13 of
+       42)
+   * - ``cg_frer_history``
+     - 35 of 35
+   * - ``cg_frer_wrap``
+     - 4 of 4
+   * - ``cg_frer_timeout``
+     - 11 of 11
+   * - ``cg_frer_latent``
+     - 3 of 3
+   * - ``cg_frer_command``
+     - 23 of 23
+   * - ``cg_frer_refusal``
+     - 7 of 7
+
+``frer_history_edges`` reaches the four edge bins at history 32, which no
+other test reached, and the extended ``frer_cmd_midtraffic`` reaches reset
+generation beside the traffic of other streams, which only ``frer_random``
+on seeds 2 and 3 reached before. The 29 empty bins are all cross bins of
+``cg_frer_answer``, named mode, then algorithm, then reason, and none can
+be reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Empty bins
+     - Reason
+   * - the 12 bins ``off_x_vector_x_*`` and ``off_x_match_x_*`` of every
+       reason but ``off``
+     - A stream in off mode answers every frame with ``RSN_OFF``.
+   * - the 12 bins ``generate_mode_x_vector_x_*`` and
+       ``generate_mode_x_match_x_*`` of every reason but ``generated``
+     - A stream in generate mode answers every frame, with an R-TAG or
+       without, with ``RSN_GENERATED``.
+   * - ``recover_x_vector_x_off``, ``recover_x_vector_x_generated``,
+       ``recover_x_match_x_off``, ``recover_x_match_x_generated``
+     - These reasons belong to the other two modes.
+   * - ``recover_x_match_x_rogue``
+     - Match recovery drops only duplicates and counts no rogue frame.
