@@ -627,7 +627,7 @@
       plan_path(5, 112, 16'd100, 1500, cycle + 10, 24.0, 5);
       wait_cycles(500);
 
-      // Every command on a stream without frames while the others carry them
+      // Run every command on a stream without frames while the others carry them
       set_cfg(113, make_cfg(MODE_RECOVER, ALG_MATCH, 8, 2));
       run_cmd(CMD_RESET_GEN, 113, "reset generation beside traffic");
       run_cmd(CMD_RESET_RCVY, 113, "reset recovery beside traffic");
@@ -1671,7 +1671,7 @@
 
     // Size register
 
-    // Handle width, path count and history that the specification gives for this size
+    // Give the value that the specification gives for this size
     function logic [31:0] sizes_expected();
       return {8'd32, 16'(STREAMS), 8'(PORTS)};
     endfunction
@@ -1762,14 +1762,14 @@
 
     // Vector window edges
 
-    // Directed value on seed 1, a draw from lo to hi on any other
+    // Return the directed value on seed 1 and a draw from lo to hi on any other
     function int unsigned draw(string what, int unsigned directed, int unsigned lo,
                                int unsigned hi);
       return drawn(what, seed == 1 ? directed : $urandom_range(lo, hi));
     endfunction
 
-    // Frames at both edges of the window of one vector stream, one port after the other:
-    // the first number B, B-(H-1) unseen, B-(H-1) again, B-H, B+(H-1), B+(H-1)+H, B+(H-1)
+    // Send frames at both edges of the window of one vector stream, one port after the
+    // other: the first number B, B-(H-1) unseen, B-(H-1) again, B-H, B+(H-1), B+(H-1)+H, B+(H-1)
     task edge_frames(int unsigned stream, int unsigned history, logic [15:0] first,
                      int unsigned p);
       logic [15:0] numbers[7];
@@ -1792,7 +1792,7 @@
                         answer_log[i].seq, answer_log[i].answer.reason, reasons[i]));
       end
 
-      // Counts of the specification's vector table, with no number behind the first one lost
+      // Check the counts of the vector table, where no number behind the first one is lost
       expect_count(m_cnt[stream][CNT_PASSED], 3, $sformatf("history %0d passed", history));
       expect_count(m_cnt[stream][CNT_DISCARDED], 2, $sformatf("history %0d discarded", history));
       expect_count(m_cnt[stream][CNT_ROGUE], 2, $sformatf("history %0d rogue", history));
@@ -1807,7 +1807,7 @@
       bench_start("frer_history_edges");
       apb_write(FA_CTRL, 0, "CTRL");
 
-      // Shortest and longest history across the wrap, and one between
+      // Run the shortest and longest history across the wrap, and one between
       edge_frames(stream_handle(170), 2, 16'(draw("short_first", 0, 0, 65_535)), 0);
       edge_frames(stream_handle(171), HISTORY_MAX,
                   16'(draw("long_first", 65_530, 0, 65_535)), 1);

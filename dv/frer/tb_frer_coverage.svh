@@ -162,18 +162,18 @@
     int unsigned place;
     cov_answer.sample(cfg.mode, cfg.alg, answer.reason);
 
-    // Generated number 65,535, so the next one is 0
+    // Take a generated 65,535, which wraps to 0
     if (cfg.mode == MODE_GENERATE && prior.gen_seq == 16'hffff) cov_wrap.sample(WRAP_GENERATE);
     if (cfg.mode != MODE_RECOVER || !has_seq || prior.take_any) return;
     delta = int'($signed(SEQ_W'(seq - prior.rec_seq)));
 
-    // Match recovery across the wrap
+    // Take a match decision across the wrap
     if (cfg.alg == ALG_MATCH) begin
       if (delta > 0 && seq < prior.rec_seq) cov_wrap.sample(WRAP_MATCH);
       return;
     end
 
-    // Vector recovery across the wrap and at the window's edges
+    // Place a vector decision against the wrap and the window's edges
     h = int'(cfg.history);
     if (delta > 0 && delta < h && seq < prior.rec_seq) cov_wrap.sample(WRAP_VECTOR_AHEAD);
     if (delta <= 0 && delta > -h && seq > prior.rec_seq) cov_wrap.sample(WRAP_VECTOR_BEHIND);
