@@ -166,7 +166,7 @@ module sag_ptp_clock
   logic use_b;
   logic [SEC_W-1:0] base_sec;
   logic [SEC_W-1:0] sec_sum[3];
-  logic [1:0] sec_pick;
+  logic sec_pick;
 
   // Pulse per second
   logic valid_nxt;
@@ -492,11 +492,11 @@ module sag_ptp_clock
   // Forward steps use addends 0 and 1, backward steps 1 and 0
   always_comb begin
     if (load_set_r) begin
-      sec_pick = 2'd0;
+      sec_pick = 1'b0;
     end else if (load_forward_r) begin
-      sec_pick = use_b ? 2'd1 : 2'd0;
+      sec_pick = use_b;
     end else begin
-      sec_pick = use_b ? 2'd0 : 2'd1;
+      sec_pick = !use_b;
     end
   end
 
@@ -517,8 +517,8 @@ module sag_ptp_clock
       wrap_r  <= use_b ? !sum_bw[SUM_W-1] : !sum_aw[SUM_W-1];
       valid_r <= valid_nxt;
       if (load_r) begin
-        sec_r        <= sec_sum[sec_pick];
-        sec_plus_r   <= sec_sum[sec_pick+2'd1];
+        sec_r        <= sec_pick ? sec_sum[1] : sec_sum[0];
+        sec_plus_r   <= sec_pick ? sec_sum[2] : sec_sum[1];
         step_count_r <= step_count_r + STEP_COUNT_W'(1);
       end else begin
         sec_r      <= base_sec;
