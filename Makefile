@@ -6,9 +6,11 @@ JOBS ?= $(shell nproc)
 
 RTL_F := rtl/sag.f
 FRER_F := rtl/sag_frer.f
+PTP_F := rtl/sag_ptp.f
 RAM_MODELS := $(wildcard dv/ram_models/*.sv)
 LINT_CFG := rtl/lint.vlt
 REDUCED := -GPORTS=2 -GSTREAMS=16
+PTP_REDUCED := -GPORTS=2 -GFIFO_DEPTH=16 -GSYNC_SLOTS=2
 
 include tools/tools.mk
 
@@ -36,6 +38,13 @@ lint:
 	@echo "lint: slang, FRER unit, full and reduced size"
 	slang --quiet -F $(FRER_F) $(RAM_MODELS) --top sag_frer_top
 	slang --quiet -F $(FRER_F) $(RAM_MODELS) --top sag_frer_top $(REDUCED)
+	@echo "lint: verilator, gPTP core, full size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(PTP_F) $(RAM_MODELS) --top-module sag_ptp_top
+	@echo "lint: verilator, gPTP core, reduced size"
+	verilator --lint-only -Wall $(LINT_CFG) -F $(PTP_F) $(RAM_MODELS) --top-module sag_ptp_top $(PTP_REDUCED)
+	@echo "lint: slang, gPTP core, full and reduced size"
+	slang --quiet -F $(PTP_F) $(RAM_MODELS) --top sag_ptp_top
+	slang --quiet -F $(PTP_F) $(RAM_MODELS) --top sag_ptp_top $(PTP_REDUCED)
 	@echo "lint: register headers"
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_tas_regs.h
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/sag_frer_regs.h
@@ -58,6 +67,7 @@ regress:
 elab:
 	$(call ELAB,sag_top) -F $(RTL_F) $(ELAB_MODELS)
 	$(call ELAB,sag_frer_top) -F $(FRER_F) $(ELAB_MODELS)
+	$(call ELAB,sag_ptp_top) -F $(PTP_F) $(ELAB_MODELS)
 
 # Line and branch coverage in Verilator
 coverage:
@@ -75,10 +85,11 @@ mutants:
 model:
 	bash model/run.sh
 
-# Synthesize both full-size tops at the slow corner
+# Synthesize every full-size top at the slow corner
 synth:
 	$(SYNTH) $(BUILD)/synth
 	$(SYNTH) $(BUILD)/synth_frer sag_frer_top $(FRER_F)
+	$(SYNTH) $(BUILD)/synth_ptp sag_ptp_top $(PTP_F)
 
 # Check that no path runs from an input port to an output port of the netlist
 io-paths: synth
