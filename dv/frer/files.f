@@ -7,5 +7,5 @@ dv/tb/tb_apb_master.sv
 dv/frer/sag_frer_ref_pkg.sv
 dv/frer/tb_frer_parser.sv
 dv/frer/tb_frer_top.sv
-formal/sag_frer_props.sv
-formal/sag_frer_bind.sv
+dv/frer/sag_frer_props.sv
+dv/frer/sag_frer_bind.sv
