@@ -441,8 +441,12 @@ Proofs and planted faults
 -------------------------
 
 ``make formal`` proves properties of the filter arbiter, the ingress filter,
-the commit sequencer and the banks at 2 ports and 16 streams. Their methods
-and depths are in ``formal/README.rst``. ``make mutants`` applies each row of
+the commit sequencer and the banks at 2 ports and 16 streams, and of the FRER
+top at the same size: the stream interlock, the answer order of each channel,
+the arbiter's wait bound and the sweep. Their methods and depths are in
+``formal/README.rst``. The FRER properties are also bound into both FRER
+testbenches as concurrent assertions (``dv/frer/sag_frer_props.sv``), so every
+FRER test checks them. ``make mutants`` applies each row of
 ``dv/mutants/mutants.tsv`` to a copy of the design and runs the row's test.
 These are deliberate test bugs, never applied to the product. The table and
 its results are in ``dv/mutants/README.rst``.
@@ -717,7 +721,7 @@ model of their own.
 ``make model`` checks the two Murphi models of ``model/`` (see
 ``model/README.rst``). It runs outside CI, because it needs the rumur package
 and several minutes. The FRER rows of the mutant table are M33 to M59 and
-M62 to M64. Proofs of the FRER top are not run yet.
+M62 to M64.
 
 FRER functional coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
