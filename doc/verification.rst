@@ -648,7 +648,7 @@ bound of 88 cycles, the parity of the issue cycles and the order of answers
 per channel.
 
 ``dv/frer_small`` runs the same bench at 2 ports and 16 streams, with a
-smoke set of seven tests.
+smoke set of eight tests.
 
 .. list-table::
    :header-rows: 1
@@ -820,3 +820,25 @@ be reached.
      - These reasons belong to the other two modes.
    * - ``recover_x_match_x_rogue``
      - Match recovery drops only duplicates and counts no rogue frame.
+
+At 2 ports and 16 streams, ``BENCHES=frer_small make coverage`` gave 97 of
+137 bins. Beside the 29 bins above, 11 bins stay empty there because the
+smoke set leaves out the full-size tests that reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Empty bins at 2 ports
+     - Reached at full size by
+   * - ``off_x_match_x_off``, ``recover_x_vector_x_tagless_pass``,
+       ``recover_x_match_x_tagless_drop``
+     - ``frer_tagless_unconfigured``
+   * - ``clear_cnt_x_other_stream``, ``reset_gen_x_other_stream``,
+       ``clear_cnt_x_same_stream``, ``reset_gen_x_same_stream``,
+       ``reset_rcvy_x_same_stream``, ``write_cfg_x_same_stream``
+     - ``frer_cmd_midtraffic``
+   * - ``cg_frer_refusal.cp_kind.busy``
+     - ``frer_cmd_midtraffic`` and ``frer_reset_midtraffic``
+   * - ``cg_frer_wrap.cp_kind.generate_wrap``
+     - ``frer_generate_split``
