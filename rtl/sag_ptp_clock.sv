@@ -36,6 +36,7 @@ module sag_ptp_clock
   // Running arithmetic is 32-bit signed, so ns - 2 * 10^9 still fits
   localparam int unsigned SUM_W = 32;
   localparam int unsigned HALF_W = SEC_W / 2;
+  localparam int unsigned PART_W = SEC_W / 3;
   localparam int unsigned TIMER_W = 6;
   localparam int unsigned FACTOR_W = CLAMP_W;
   localparam int unsigned ACC_W = $bits(CLAMP_FACTOR) + 1;
@@ -46,6 +47,7 @@ module sag_ptp_clock
   // Nominal timer marks, in cycles after the write reaches the clock
   localparam logic [TIMER_W-1:0] T_FRAC_LAST = TIMER_W'(FRAC_W);
   localparam logic [TIMER_W-1:0] T_NS_LAST = TIMER_W'(FRAC_W + NOMINAL_NS_W);
+  localparam logic [TIMER_W-1:0] T_NEGATE = T_NS_LAST + TIMER_W'(1);
   localparam logic [TIMER_W-1:0] T_LOAD_AHEAD = TIMER_W'(NOMINAL_LAG - 9);
   localparam logic [TIMER_W-1:0] T_LOAD_NOW = TIMER_W'(NOMINAL_LAG - 2);
   localparam logic [TIMER_W-1:0] T_LAST = TIMER_W'(NOMINAL_LAG);
@@ -62,6 +64,26 @@ module sag_ptp_clock
 
   localparam logic [FRAC_W-1:0] FRAC_AT_5 = FRAC_W'(64'd5 * 64'(NOMINAL_RESET));
   localparam logic CARRY_AT_4 = reset_step(4) != INC_NS_W'(NOMINAL_NS_RESET);
+
+  // Add seconds in three 16-bit parts, each carry choosing the next part's sum
+  function automatic logic [SEC_W-1:0] add_seconds(logic [SEC_W-1:0] a, logic [SEC_W-1:0] b,
+                                                   logic carry_in);
+    logic [PART_W:0] low;
+    logic [PART_W:0] middle[2];
+    logic [PART_W:0] high[2];
+    logic [PART_W:0] middle_pick;
+    low = {1'b0, a[PART_W-1:0]} + {1'b0, b[PART_W-1:0]} + (PART_W + 1)'(carry_in);
+    for (int c = 0; c < 2; c++) begin
+      middle[c] = {1'b0, a[2*PART_W-1:PART_W]} + {1'b0, b[2*PART_W-1:PART_W]} + (PART_W + 1)'(c);
+      high[c]   = {1'b0, a[SEC_W-1:2*PART_W]} + {1'b0, b[SEC_W-1:2*PART_W]} + (PART_W + 1)'(c);
+    end
+    middle_pick = low[PART_W] ? middle[1] : middle[0];
+    return {
+      middle_pick[PART_W] ? high[1][PART_W-1:0] : high[0][PART_W-1:0],
+      middle_pick[PART_W-1:0],
+      low[PART_W-1:0]
+    };
+  endfunction
 
   // Event prepared for a load
   typedef struct packed {
@@ -95,6 +117,7 @@ module sag_ptp_clock
   logic [NOMINAL_NS_W-1:0] ns_bits_r;
   logic [FACTOR_W-1:0] factor_r;
   logic [FACTOR_W-1:0] limit_acc_r;
+  logic signed [ADJ_W-1:0] limit_neg_r;
   logic [ACC_W-1:0] frac_sum;
   logic [TIMER_W-1:0] nominal_timer_r;
   logic nominal_busy_r;
@@ -123,6 +146,8 @@ module sag_ptp_clock
   logic signed [SUM_W-1:0] op_b_w_r;
   logic load_r;
   logic load_set_r;
+  logic load_step_r;
+  logic set_wrap_r;
   logic load_forward_r;
   sec_addend_t load_sec_r;
 
@@ -144,6 +169,7 @@ module sag_ptp_clock
   logic signed [SUM_W-1:0] value_low;
   logic signed [SUM_W-1:0] value_b;
   logic signed [SUM_W-1:0] value_bm;
+  logic signed [SUM_W-1:0] set_wrap_sum;
   logic [HALF_W-1:0] sec_low_r[3];
   logic [1:0] sec_low_carry_r;
   logic [HALF_W-1:0] sec_high_r;
@@ -244,6 +270,15 @@ module sag_ptp_clock
     end
   end
 
+  // Negate the limit once it is formed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_neg_r <= -$signed(ADJ_W'(CLAMP_RESET));
+    end else if (nominal_busy_r && nominal_timer_r == T_NEGATE) begin
+      limit_neg_r <= -$signed(ADJ_W'(limit_acc_r));
+    end
+  end
+
   // Load the new nominal and limit ahead, then the limit in force
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,7 +290,7 @@ module sag_ptp_clock
     end else if (nominal_busy_r && nominal_timer_r == T_LOAD_AHEAD) begin
       nominal_ahead_r   <= nominal_new_r;
       limit_ahead_r     <= limit_acc_r;
-      limit_ahead_neg_r <= -$signed(ADJ_W'(limit_acc_r));
+      limit_ahead_neg_r <= limit_neg_r;
     end else if (nominal_busy_r && nominal_timer_r == T_LOAD_NOW) begin
       limit_now_r     <= limit_ahead_r;
       limit_now_neg_r <= limit_ahead_neg_r;
@@ -394,16 +429,33 @@ module sag_ptp_clock
     end else begin
       stage_r[3] <= stage2_r;
       stage_low_r[3] <= stage2_r.value - BILLION;
-      stage_b_r[3] <= stage2_r.forward ? stage2_r.value - BILLION : stage2_r.value + BILLION;
-      stage_bm_r[3] <= stage2_r.forward ? stage2_r.value - TWO_BILLION : stage2_r.value;
+      stage_b_r[3] <= stage2_r.value + BILLION;
+      stage_bm_r[3] <= stage2_r.value - TWO_BILLION;
       stage_sec_r[3].plus0 <= {sec_high_r, sec_low_r[0]};
       stage_sec_r[3].plus1 <= {sec_high_r + HALF_W'(sec_low_carry_r[0]), sec_low_r[1]};
       stage_sec_r[3].plus2 <= {sec_high_r + HALF_W'(sec_low_carry_r[1]), sec_low_r[2]};
     end
   end
 
+  // Keep the ns offsets that the direction of a step needs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r[4]     <= '0;
+      stage_low_r[4] <= '0;
+      stage_b_r[4]   <= '0;
+      stage_bm_r[4]  <= '0;
+      stage_sec_r[4] <= '0;
+    end else begin
+      stage_r[4]     <= stage_r[3];
+      stage_low_r[4] <= stage_low_r[3];
+      stage_b_r[4]   <= stage_r[3].forward ? stage_low_r[3] : stage_b_r[3];
+      stage_bm_r[4]  <= stage_r[3].forward ? stage_bm_r[3] : stage_r[3].value;
+      stage_sec_r[4] <= stage_sec_r[3];
+    end
+  end
+
   // Hold the event until its operands are formed
-  for (genvar s = 4; s <= CLOCK_LAG - 2; s++) begin : g_hold
+  for (genvar s = 5; s <= CLOCK_LAG - 2; s++) begin : g_hold
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stage_r[s]     <= '0;
@@ -422,8 +474,11 @@ module sag_ptp_clock
   end
 
   assign value_low = stage_low_r[CLOCK_LAG-2];
-  assign value_b   = stage_b_r[CLOCK_LAG-2];
-  assign value_bm  = stage_bm_r[CLOCK_LAG-2];
+  assign value_b = stage_b_r[CLOCK_LAG-2];
+  assign value_bm = stage_bm_r[CLOCK_LAG-2];
+
+  // Find the wrap of the cycle after a set, because a set skips the ns stage
+  assign set_wrap_sum = value_low + SUM_W'(step2_r);
 
   // Form the operands of the next cycle, the running ones or a load
   always_ff @(posedge i_clk) begin
@@ -436,17 +491,21 @@ module sag_ptp_clock
       op_b_w_r       <= '0;
       load_r         <= 1'b0;
       load_set_r     <= 1'b0;
+      load_step_r    <= 1'b0;
+      set_wrap_r     <= 1'b0;
       load_forward_r <= 1'b0;
       load_sec_r     <= '0;
     end else begin
       load_r         <= stage_r[CLOCK_LAG-2].valid;
       load_set_r     <= stage_r[CLOCK_LAG-2].valid && stage_r[CLOCK_LAG-2].set;
+      load_step_r    <= stage_r[CLOCK_LAG-2].valid && !stage_r[CLOCK_LAG-2].set;
+      set_wrap_r     <= !set_wrap_sum[SUM_W-1];
       load_forward_r <= stage_r[CLOCK_LAG-2].forward;
       load_sec_r     <= stage_sec_r[CLOCK_LAG-2];
       if (stage_r[CLOCK_LAG-2].valid && stage_r[CLOCK_LAG-2].set) begin
         op_ns_r <= stage_r[CLOCK_LAG-2].value;
         op_m_r  <= value_low;
-        op_w_r  <= value_low + SUM_W'(step2_r);
+        op_w_r  <= set_wrap_sum;
       end else if (stage_r[CLOCK_LAG-2].valid) begin
         op_ns_r   <= stage_r[CLOCK_LAG-2].value + SUM_W'(step1_r);
         op_m_r    <= value_low + SUM_W'(step1_r);
@@ -463,42 +522,24 @@ module sag_ptp_clock
   end
 
   // Add the whole ns, with every wrap chosen by a registered sign
-  assign base_ns = load_set_r ? '0 : wrap_r ? m_r : ns_r;
+  assign base_ns = wrap_r ? m_r : ns_r;
   assign sum_a = base_ns + op_ns_r;
   assign sum_am = base_ns + op_m_r;
   assign sum_aw = base_ns + op_w_r;
   assign sum_b = base_ns + op_b_ns_r;
   assign sum_bm = base_ns + op_b_m_r;
   assign sum_bw = base_ns + op_b_w_r;
-  assign use_b = load_r && !load_set_r && (load_forward_r ? !sum_b[SUM_W-1] : sum_a[SUM_W-1]);
+  assign use_b = load_step_r && (load_forward_r ? !sum_b[SUM_W-1] : sum_a[SUM_W-1]);
 
-  // Add the seconds of a load, carry-selected on the low half
-  assign base_sec = load_set_r ? '0 : wrap_r ? sec_plus_r : sec_r;
+  // Add the seconds of a step
+  assign base_sec = wrap_r ? sec_plus_r : sec_r;
 
-  always_comb begin
-    logic [  HALF_W:0] low [3];
-    logic [HALF_W-1:0] high[3];
-    low[0]  = {1'b0, base_sec[HALF_W-1:0]} + {1'b0, load_sec_r.plus0[HALF_W-1:0]};
-    low[1]  = {1'b0, base_sec[HALF_W-1:0]} + {1'b0, load_sec_r.plus1[HALF_W-1:0]};
-    low[2]  = {1'b0, base_sec[HALF_W-1:0]} + {1'b0, load_sec_r.plus2[HALF_W-1:0]};
-    high[0] = base_sec[SEC_W-1:HALF_W] + load_sec_r.plus0[SEC_W-1:HALF_W];
-    high[1] = base_sec[SEC_W-1:HALF_W] + load_sec_r.plus1[SEC_W-1:HALF_W];
-    high[2] = base_sec[SEC_W-1:HALF_W] + load_sec_r.plus2[SEC_W-1:HALF_W];
-    for (int i = 0; i < 3; i++) begin
-      sec_sum[i] = {low[i][HALF_W] ? high[i] + HALF_W'(1) : high[i], low[i][HALF_W-1:0]};
-    end
-  end
+  assign sec_sum[0] = add_seconds(base_sec, load_sec_r.plus0, 1'b0);
+  assign sec_sum[1] = add_seconds(base_sec, load_sec_r.plus1, 1'b0);
+  assign sec_sum[2] = add_seconds(base_sec, load_sec_r.plus2, 1'b0);
 
   // Forward steps use addends 0 and 1, backward steps 1 and 0
-  always_comb begin
-    if (load_set_r) begin
-      sec_pick = 1'b0;
-    end else if (load_forward_r) begin
-      sec_pick = use_b;
-    end else begin
-      sec_pick = !use_b;
-    end
-  end
+  assign sec_pick = load_forward_r ? use_b : !use_b;
 
   assign valid_nxt = load_r || (!i_invalidate && valid_r);
 
@@ -512,17 +553,27 @@ module sag_ptp_clock
       valid_r      <= 1'b0;
       step_count_r <= '0;
     end else begin
-      ns_r    <= use_b ? sum_b : sum_a;
-      m_r     <= use_b ? sum_bm : sum_am;
-      wrap_r  <= use_b ? !sum_bw[SUM_W-1] : !sum_aw[SUM_W-1];
       valid_r <= valid_nxt;
-      if (load_r) begin
+      if (load_set_r) begin
+        ns_r   <= op_ns_r;
+        m_r    <= op_m_r;
+        wrap_r <= set_wrap_r;
+      end else begin
+        ns_r   <= use_b ? sum_b : sum_a;
+        m_r    <= use_b ? sum_bm : sum_am;
+        wrap_r <= use_b ? !sum_bw[SUM_W-1] : !sum_aw[SUM_W-1];
+      end
+      if (load_set_r) begin
+        sec_r        <= load_sec_r.plus0;
+        sec_plus_r   <= load_sec_r.plus1;
+        step_count_r <= step_count_r + STEP_COUNT_W'(1);
+      end else if (load_r) begin
         sec_r        <= sec_pick ? sec_sum[1] : sec_sum[0];
         sec_plus_r   <= sec_pick ? sec_sum[2] : sec_sum[1];
         step_count_r <= step_count_r + STEP_COUNT_W'(1);
       end else begin
         sec_r      <= base_sec;
-        sec_plus_r <= sec_r + SEC_W'(1);
+        sec_plus_r <= add_seconds(sec_r, '0, 1'b1);
       end
     end
   end
