@@ -2437,6 +2437,7 @@ Signal                 Width                Meaning
 ``o_adjust_valid``     1                    an accepted ``ADJUST`` write, pulse
                                             in S + 1
 ``o_adjust``           32, signed           the written adjustment in 2^-32 ns
+``o_pps_width``        24                   ``PPS_WIDTH``, from cycle S + 1
 =====================  ===================  ===================================
 
 Clock to registers, servo and time-stamp units
