@@ -114,6 +114,7 @@ module sag_port_exec
       .i_rst_n            (i_rst_n),
       .i_sched            (i_sched),
       .i_new_sched        (i_new_sched),
+      .i_active           (act_r),
       .i_next_pos_end     (i_next_pos_end),
       .i_next_dist_bnd    (i_next_dist_bnd),
       .i_fetch_new        (i_fetch_new),

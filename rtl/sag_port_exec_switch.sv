@@ -7,9 +7,10 @@ module sag_port_exec_switch
     input logic i_clk,
     input logic i_rst_n,
 
-    // Scheduled classes of the active and the new list
+    // Scheduled classes of the active and the new list, and whether a list is active
     input logic [7:0] i_sched,
     input logic [7:0] i_new_sched,
+    input logic       i_active,
 
     // Cycle timer, values for the next output cycle
     input logic [POS_W:0] i_next_pos_end,
@@ -228,11 +229,18 @@ module sag_port_exec_switch
   assign new_first[2]  = small_mod(2'd2, new_count_r) == '0;
   assign new_first[3]  = small_mod(2'd3, new_count_r) == '0;
 
+  // Let the other classes run past the boundary only where the new list schedules none of them,
+  // and never at the first switch after reset. They share one time until close, so a frame of
+  // a class that only the new list schedules could otherwise reach its window at slot 0.
+  logic other_may_extend;
+
+  assign other_may_extend = i_active && ((i_new_sched & ~i_sched) == '0);
+
   always_ff @(posedge i_clk) begin
     // Extend each group of the active list by the time that entry 0 keeps it open
     new_entry0_length_r <= entry0_length;
     extend_sched_r <= (same_owner_r && |(new_entry0_r.gate & i_sched)) ? entry0_time : 17'd0;
-    extend_other_r <= |(new_entry0_r.gate & ~i_sched) ? entry0_time : 17'd0;
+    extend_other_r <= (other_may_extend && |(new_entry0_r.gate & ~i_sched)) ? entry0_time : 17'd0;
 
     // Measure the new window with no cap, since it starts at the boundary
     new_window_r <= window_of(
@@ -291,6 +299,11 @@ module sag_port_exec_switch
   // No lead where the new list releases hold at its start
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lead_done_r && !head_hold |-> !lead_any_r);
+
+  // No class runs past the boundary of the first switch after reset
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_active && $past(
+      !i_active
+  ) |-> extend_other_r == '0 && extend_sched_r == '0);
 
   // Walk ends within one read per entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) not (walk_busy_r [* 2 * GCL_DEPTH + 2]));

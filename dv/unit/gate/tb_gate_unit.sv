@@ -432,6 +432,12 @@ module tb_gate_unit;
     return m_act && ltail[m_cur][p][11] && ltail[m_cur][p] == lhead[m_new][p];
   endfunction
 
+  // The other group stays open past the boundary only where the new list schedules none of its
+  // classes, and never at the first switch
+  function automatic bit other_extends(input int p, input logic [7:0] smask);
+    return m_act && ((lsched[m_new][p] & ~smask) == '0);
+  endfunction
+
   // Load the shadow bank
   task automatic load_shadow(input int li);
     for (int p = 0; p < PORTS; p++) begin
@@ -1119,7 +1125,9 @@ module tb_gate_unit;
     // Gate outputs per port
     for (int p = 0; p < PORTS; p++) begin
       logic [7:0] smask;
+      longint     other_ext;
       smask = m_act ? m_sched[p] : 8'h00;
+      other_ext = other_extends(p, smask) ? open_time0(m_new, p, ~smask) : 0;
       if (safe_exp[k]) begin
         g_exp[p]  = cfg.port_cfg[p].safe;
         h_exp[p]  = 1'b0;
@@ -1140,7 +1148,7 @@ module tb_gate_unit;
         h_exp[p]  = win && new_hold(m_new, p, px);
         cs_exp[p] = win ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
                         : 64'shFFFF;
-        co_exp[p] = win ? sat16((CYC - pk) + open_time0(m_new, p, ~smask)) : 64'shFFFF;
+        co_exp[p] = win ? sat16((CYC - pk) + other_ext) : 64'shFFFF;
       end else begin
         int j;
         longint cs;
@@ -1163,8 +1171,8 @@ module tb_gate_unit;
         begin
           cs = (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0);
         end
-        if (win && co > 0 && co > (CYC - pk) + open_time0(m_new, p, ~smask)) begin
-          co = (CYC - pk) + open_time0(m_new, p, ~smask);
+        if (win && co > 0 && co > (CYC - pk) + other_ext) begin
+          co = (CYC - pk) + other_ext;
         end
         cs_exp[p] = sat16(cs);
         co_exp[p] = sat16(co);
