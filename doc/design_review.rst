@@ -63,14 +63,21 @@ First review
        covers only the new list's final hold run, which reaches the end of
        the list and goes on into entry 0, from the decision threshold at the
        earliest, so earlier windows of the new list hold nothing back before
-       the switch. The same applies to the first switch after reset.
+       the switch. The same applies to the first switch after reset. The
+       classes that the port does not schedule take no extension when the
+       new list schedules one of them, and no class takes one at the first
+       switch after reset, because a frame of such a class otherwise runs
+       into a slot-0 window of the new list (found later by
+       ``tb_top.switch_new_class_head`` and
+       ``tb_top.first_switch_head_window``).
      - ``tb_top.switch_new_slot0_flood``, ``tb_top.switch_old_wrap_flood``,
        ``tb_top.switch_slot_zero``, ``tb_top.review_switch_express_cap``,
        ``tb_top.switch_hold_large_margin``,
        ``tb_gate_unit.ready_ontime``, ``tb_gate_unit.wrap_lead``,
        ``tb_gate_unit.tail_hold``, ``tb_gate_unit.tail_hold_long``,
        ``tb_gate_unit.tail_open_head``, ``tb_top.switch_wrap_same_class``,
-       ``tb_top.switch_wrap_closed_class``, ``tb_top.switch_wrap_other_class``
+       ``tb_top.switch_wrap_closed_class``, ``tb_top.switch_wrap_other_class``,
+       ``tb_top.switch_new_class_head``, ``tb_top.first_switch_head_window``
    * - R5
      - Placement records were never cleared, and a remove read the
        descriptor that software had already zeroed, so windows leaked or a

@@ -21,17 +21,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
-   * - ``tb_top.switch_new_class_head``
-     - A 1,522-byte class 5 frame that port 1 starts 586 ns before the
-       boundary, in the old list's free time, runs 11,750 ns into the window
-       that the new list gives to stream 1 of class 5 at slot 0, and that
-       stream's frame is discarded. The block still extends the time until
-       close of a class that only the new list schedules.
-   * - ``tb_top.first_switch_head_window``
-     - At the first switch after reset, a 1,522-byte class 7 frame started
-       under the default gates 587 ns before the boundary runs 11,749 ns into
-       the class 7 window at slot 0 of the first list, on each of ports 1 to
-       7. The block still extends every class at the first switch.
 
 Not built yet
 -------------
@@ -94,15 +83,12 @@ Weaknesses
        ``tb_top.switch_step_back_after_boundary_cycle`` now covers it and
        passes on seeds 1 to 4 (``make regress``) on the RTL of commit
        26bf610.
-   * - Classes that a port does not schedule, at a switch
-     - ``tb_top.switch_new_class_head`` fails on it. Their time until close
-       keeps the extension by entry 0 of the new list, so an express frame
-       of such a class, started in the old list's free time, can run into a
-       slot-0 window that the new list gives to a stream of that class.
-   * - The first switch after reset
-     - ``tb_top.first_switch_head_window`` fails on it. Until that switch no
-       class counts as scheduled, so a frame started under the default gate
-       register can run into a window at slot 0 of the first list.
+   * - Classes that a port does not schedule, at a switch that schedules one
+       of them
+     - They share one time until close, so all of them stop at the boundary
+       when the new list schedules one of them, and at the first switch after
+       reset. An express frame of a class that neither list schedules then
+       waits for the boundary even where entry 0 of the new list is free.
    * - A window that goes on across a switch
      - Found by reading, not run. Where the old list's last window and the
        new list's first window belong to the same stream, the extension is
