@@ -297,7 +297,6 @@ module sag_frer_fv
   logic                  ending;
   logic                  taken;
   logic                  visit_issue;
-
   logic [OP_WRITE_LAG:1] visit_hist_r;
   logic [   COUNT_W-1:0] visit_flight;
 
@@ -318,6 +317,8 @@ module sag_frer_fv
       visit_flight = visit_flight + COUNT_W'(visit_hist_r[age]);
     end
   end
+
+  // Take a tick when no sweep runs or in the write-back cycle of the last visit
   assign ending = visit_done && done_r == COUNT_W'(STREAMS - 1);
   assign taken  = tick && (!open_r || ending);
 
