@@ -179,10 +179,16 @@ FRER unit
 
    * - Item
      - Reason
-   * - Coverage and proofs of ``sag_frer_top``
+   * - Coverage of ``sag_frer_top``
      - Not built yet. ``make coverage`` runs the FRER testbenches and counts
-       their RTL lines, but no FRER figure is held against the target, and no
-       FRER property is proved in ``make formal``.
+       their RTL lines, but no FRER figure is held against the target.
+   * - Limits of the FRER proofs
+     - ``make formal`` proves the interlock, the answer order, the wait bound
+       and the sweep at 2 ports and 16 streams only. The answer latency and
+       the sweep's end are bounded by combining two proofs, not by one
+       property, and at legal ``TICK_CYCLES`` no overrun is reached. The
+       wrapper reads four internal registers of the arbiter and the sweep by
+       name.
    * - The sweep's no-overrun assertion assumes the ports' rate
      - The assertion in ``sag_frer_sweep`` holds while no channel brings more
        than one request per 358 cycles. A testbench that sends faster with
