@@ -75,7 +75,7 @@ module sag_ptp_tsu
   // Capture list
   logic        [        SLOTS-1:0]                  slot_valid_r;
   logic        [        SLOTS-1:0][EVENT_NUM_W-1:0] slot_num_r;
-  capture_t                                         slot_data_r      [      SLOTS];
+  capture_t                                         slot_data_r     [      SLOTS];
   logic        [        SLOTS-1:0][      SLOTS-1:0] slot_before_r;
   capture_t                                         fresh;
 
@@ -128,15 +128,17 @@ module sag_ptp_tsu
   logic        [      SEC_LOW_W:0]                  sec_low_less;
 
   // Record queue
-  entry_t                                           queue_r          [QUEUE_DEPTH];
+  entry_t                                           queue_r         [QUEUE_DEPTH];
   logic        [      QUEUE_W-1:0]                  queue_count_r;
   logic                                             queue_pop;
   logic        [      QUEUE_W-1:0]                  queue_after_pop;
 
   // Counters
   logic        [ MISS_COUNT_W-1:0]                  report_miss_r;
-  logic        [ MISS_COUNT_W-1:0]                  capture_miss_r;
-  logic        [   MISS_COUNT_W:0]                  capture_miss_sum;
+  logic        [ MISS_COUNT_W-1:0]                  capture_base_r;
+  logic        [       DROP_W-1:0]                  capture_drops_r;
+  logic        [   MISS_COUNT_W:0]                  capture_sum;
+  logic        [ MISS_COUNT_W-1:0]                  capture_miss;
 
   // Keep the copy of the event count
   always_ff @(posedge i_clk) begin
@@ -393,23 +395,27 @@ module sag_ptp_tsu
 
   assign o_rec_valid = queue_count_r != '0;
 
-  // Count misses, saturating
-  assign capture_miss_sum = {1'b0, capture_miss_r} + (MISS_COUNT_W + 1)'(capture_drops);
-
+  // Count misses, saturating. The captures dropped in a cycle are kept apart for one cycle and
+  // added on the way out, which keeps the count's carry chain off the path from the report.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      report_miss_r  <= '0;
-      capture_miss_r <= '0;
+      report_miss_r   <= '0;
+      capture_base_r  <= '0;
+      capture_drops_r <= '0;
     end else begin
       if (report_missed && report_miss_r != '1) begin
         report_miss_r <= report_miss_r + 1'b1;
       end
-      capture_miss_r <= capture_miss_sum[MISS_COUNT_W] ? '1 : capture_miss_sum[MISS_COUNT_W-1:0];
+      capture_base_r  <= capture_miss;
+      capture_drops_r <= capture_drops;
     end
   end
 
-  assign o_report_miss  = report_miss_r;
-  assign o_capture_miss = capture_miss_r;
+  assign capture_sum = {1'b0, capture_base_r} + (MISS_COUNT_W + 1)'(capture_drops_r);
+  assign capture_miss = capture_sum[MISS_COUNT_W] ? '1 : capture_sum[MISS_COUNT_W-1:0];
+
+  assign o_report_miss = report_miss_r;
+  assign o_capture_miss = capture_miss;
 
 `ifndef SYNTHESIS
   // Report handshake
