@@ -11,12 +11,13 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FILE_LIST = os.path.join(ROOT, "rtl", "sag.f")
 FRER_FILE_LIST = os.path.join(ROOT, "rtl", "sag_frer.f")
+PTP_FILE_LIST = os.path.join(ROOT, "rtl", "sag_ptp.f")
 SEED = "saguenay-mutants-1"
 FIRST_DRAW = 30
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
 
 SKIP_FILES = {"sag_pkg.sv", "sag_flt_pkg.sv", "sag_exec_pkg.sv", "sag_ram_sp.sv", "sag_ram_1r1w.sv", "sag_top.sv",
-              "sag_frer_pkg.sv", "sag_frer_top.sv"}
+              "sag_frer_pkg.sv", "sag_frer_top.sv", "sag_ptp_pkg.sv", "sag_ptp_top.sv", "sag_sync.sv"}
 
 # Unit of each file, in table order
 UNITS = [
@@ -157,6 +158,69 @@ FRER_TEST_RULES = {
         (r"", "frer_random"),
     ],
     "frer_recover": [(r"", "@first")],
+}
+
+# Units, testbenches and test rules of the gPTP core, used with --block ptp
+PTP_UNITS = [
+    ("ptp_regs", r"sag_ptp_regs"),
+    ("ptp_clock", r"sag_ptp_clock"),
+    ("ptp_event_sync", r"sag_ptp_event_sync|sag_sync"),
+    ("ptp_tsu", r"sag_ptp_tsu"),
+    ("ptp_records", r"sag_ptp_records"),
+    ("ptp_servo", r"sag_ptp_servo|sag_ptp_sync_table|sag_ptp_gain_mult"),
+]
+PTP_BENCH = {
+    "ptp_regs": ("ptp", "tb_ptp_top"),
+    "ptp_clock": ("ptp", "tb_ptp_top"),
+    "ptp_event_sync": ("ptp", "tb_ptp_top"),
+    "ptp_tsu": ("ptp", "tb_ptp_top"),
+    "ptp_records": ("ptp", "tb_ptp_top"),
+    "ptp_servo": ("ptp_servo", "tb_ptp_servo"),
+}
+PTP_TEST_RULES = {
+    "ptp_regs": [
+        (r"rec|pop|REC", "ptp_fifo_full"),
+        (r"clock_cmd|CLOCK_CMD|set|step|SET|STEP|adj|ADJ", "ptp_set_step"),
+        (r"servo|SERVO|gain|(?<!c)lock|hold", "ptp_servo_mode"),
+        (r"", "ptp_register_ranges"),
+    ],
+    "ptp_clock": [
+        (r"pps|pulse|width", "ptp_clock_exact"),
+        (r"servo|adj|limit|nominal|nom_", "ptp_servo_open_loop"),
+        (r"set|step|load|event|sec|busy", "ptp_set_step"),
+        (r"", "ptp_clock_exact"),
+    ],
+    "ptp_event_sync": [
+        (r"rst|reset|flag|window|quiet|reload", "ptp_mac_reset_alone"),
+        (r"", "ptp_timestamps_all_ports"),
+    ],
+    "ptp_tsu": [
+        (r"miss|drop", "ptp_report_timing"),
+        (r"comp|neg|wrap|borrow|sec", "ptp_timestamps_all_ports"),
+        (r"wait|report|rpt|match", "ptp_report_timing"),
+        (r"", "ptp_random"),
+    ],
+    "ptp_records": [
+        (r"full|drop|count|ptr|room", "ptp_fifo_full"),
+        (r"", "ptp_random"),
+    ],
+    "ptp_servo": [
+        (r"sag_ptp_sync_table", "servo_table"),
+        (r"sat|clamp|limit|max", "servo_saturation"),
+        (r"(?<!c)lock|hold|timer", "servo_lock_holdover"),
+        (r"enable|mode|open", "servo_enable"),
+        (r"offset|diff|step", "servo_offsets"),
+        (r"", "servo_random"),
+    ],
+}
+
+# Tests of a testbench whose list is not yet in the tree, checked in its place
+BENCH_TESTS = {
+    "ptp": ["ptp_clock_exact", "ptp_set_step", "ptp_timestamps_all_ports", "ptp_report_timing", "ptp_fifo_full",
+            "ptp_mac_reset_alone", "ptp_servo_open_loop", "ptp_servo_lock", "ptp_servo_jump", "ptp_holdover",
+            "ptp_servo_mode", "ptp_register_ranges", "ptp_reset_midtraffic", "ptp_random"],
+    "ptp_servo": ["servo_offsets", "servo_saturation", "servo_table", "servo_lock_holdover", "servo_enable",
+                  "servo_random"],
 }
 
 
@@ -608,12 +672,15 @@ def pick_test(cand):
 
 def tests_file(unit):
     directory = BENCH[unit][0]
-    if directory == "frer":
-        return os.path.join(ROOT, "dv", "frer", "tests.txt")
+    if directory in ("frer", "ptp"):
+        return os.path.join(ROOT, "dv", directory, "tests.txt")
     return os.path.join(ROOT, "dv", "unit", directory, "tests.txt")
 
 
 def known_tests(unit):
+    if not os.path.exists(tests_file(unit)) and BENCH[unit][0] in BENCH_TESTS:
+        log("no test list for %s yet, checked against its named tests" % BENCH[unit][1])
+        return set(BENCH_TESTS[BENCH[unit][0]])
     with open(tests_file(unit)) as handle:
         return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 
@@ -669,26 +736,38 @@ def read_table():
 def main():
     parser = argparse.ArgumentParser(description="Draw the one-line RTL faults of the mutant table")
     parser.add_argument("--add", type=int, metavar="N", help="append N new rows to the table")
-    parser.add_argument("--print", action="store_true", help="print the first draw, write nothing")
-    parser.add_argument("--block", choices=["tas", "frer"], default="tas",
-                        help="draw from the lines of sag_top (tas) or of sag_frer_top (frer)")
+    parser.add_argument("--print", action="store_true", help="print the draw, write nothing")
+    parser.add_argument("--block", choices=["tas", "frer", "ptp"], default="tas",
+                        help="draw from the lines of sag_top (tas), sag_frer_top (frer) or sag_ptp_top (ptp)")
     args = parser.parse_args()
 
     # Point the draw at the FRER unit's files, units and testbenches
+    global FILE_LIST, UNITS, BENCH, TEST_RULES
     if args.block == "frer":
-        global FILE_LIST, UNITS, BENCH, TEST_RULES
         FILE_LIST = FRER_FILE_LIST
         UNITS = FRER_UNITS
         BENCH = FRER_BENCH
         TEST_RULES = FRER_TEST_RULES
+
+    # Point the draw at the gPTP core's files, units and testbenches
+    if args.block == "ptp":
+        FILE_LIST = PTP_FILE_LIST
+        UNITS = PTP_UNITS
+        BENCH = PTP_BENCH
+        TEST_RULES = PTP_TEST_RULES
 
     # Later draws append, with a seed of their own and no line drawn twice
     if args.add:
         rows = read_table()
         taken = {(row[3], row[6]) for row in rows}
         first_id = max(int(row[0][1:]) for row in rows) + 1
-        seed = "%s-add-%d" % (SEED, first_id) if args.block == "tas" else "%s-frer-%d" % (SEED, first_id)
+        seed = "%s-add-%d" % (SEED, first_id) if args.block == "tas" else "%s-%s-%d" % (SEED, args.block, first_id)
+        log("seed %s" % seed)
         new_rows = draw(args.add, seed, taken, first_id)
+        if args.print:
+            for row in new_rows:
+                print("\t".join(row))
+            return 0
         with open(TABLE, "a") as handle:
             for row in new_rows:
                 handle.write("\t".join(row) + "\n")
