@@ -202,3 +202,17 @@ FRER unit
        ended with -35.9 ps from the arbiter's occupancy to the sweep's handle.
        The layout of ``make pnr TOP=sag_frer_top`` meets setup with 235.7 ps
        to spare at WC.
+
+gPTP core
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Mutant rows M65 to M94 are not run by ``make mutants``
+     - The row tests of the gPTP units do not pass on the RTL yet, and a test
+       that fails unchanged can kill nothing. The units are listed in
+       ``dv/mutants/pending.txt``, and each leaves it when its own tests pass.

@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
 # Run the mutant table
 #
-# Usage: run.sh [UNIT|ID ...]   (no argument runs every row)
+# Usage: run.sh [UNIT|ID ...]   (no argument runs every row but those of PENDING)
 # JOBS rows run at once (default the core count), each in its own copy under
-# BUILD, the longest first by the run times of DURATIONS.
+# BUILD, the longest first by the run times of DURATIONS. Every test named by a
+# chosen row first runs once on an unchanged copy.
 set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 TABLE=$ROOT/dv/mutants/mutants.tsv
+PENDING=${PENDING:-$ROOT/dv/mutants/pending.txt}
 BUILD=${BUILD:-$ROOT/build/mutants}
+mkdir -p "$BUILD" && BUILD=$(cd "$BUILD" && pwd)
 SIM_RUN=${SIM_RUN:?SIM_RUN names the one-test command}
 SEED=${SEED:-1}
 TIMEOUT=${TIMEOUT:-900}
@@ -24,7 +27,7 @@ esac
 wanted() {
   local id=$1 unit=$2
   local name
-  [ ${#SELECT[@]} -eq 0 ] && return 0
+  [ ${#SELECT[@]} -eq 0 ] && ! pending_reason "$unit" > /dev/null && return 0
   for name in "${SELECT[@]}"; do
     if [ "$name" = "$id" ] || [ "$name" = "$unit" ]; then
       return 0
@@ -33,10 +36,21 @@ wanted() {
   return 1
 }
 
+# Reason why a unit's rows are left out of a full run, if it is listed
+pending_reason() {
+  local unit=$1 name reason
+  [ -f "$PENDING" ] || return 1
+  while read -r name reason; do
+    case "$name" in ""|\#*) continue ;; esac
+    [ "$name" = "$unit" ] && { echo "$reason"; return 0; }
+  done < "$PENDING"
+  return 1
+}
+
 # Folder of a testbench top, as the test runner finds it
 bench_dir() {
   local top=$1 dir
-  for dir in "$ROOT"/dv/unit/*/ "$ROOT"/dv/frer/; do
+  for dir in "$ROOT"/dv/unit/*/ "$ROOT"/dv/frer/ "$ROOT"/dv/ptp/; do
     [ -f "$dir$top.sv" ] && { echo "${dir#"$ROOT"/}"; return 0; }
   done
   return 1
@@ -106,6 +120,13 @@ PY
     return
   }
 
+  # A test that fails on the unchanged RTL can kill nothing
+  if [ "$(cat "$BUILD/baseline/$test/verdict" 2>/dev/null)" != PASS ]; then
+    echo "$id $unit $class $file:$line $op $test: NOBASELINE (the test does not pass on the unchanged RTL)" \
+      > "$work/verdict"
+    return
+  fi
+
   # Run the row's test inside the copy
   local start=$SECONDS
   (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "${dir}files.f" "$top" "$name" "$SEED" "$work/sim") \
@@ -117,6 +138,29 @@ PY
     verdict="WAIVED ($waiver)"
   fi
   echo "$id $unit $class $file:$line $op $test: $verdict" > "$work/verdict"
+}
+
+# Run one test on an unchanged copy; writes PASS or the reason it failed
+run_baseline() {
+  local test=$1
+  local top=${test%%.*}
+  local name=${test#*.}
+  local work=$BUILD/baseline/$test
+  local log=$work/run.log
+  local dir rc
+  rm -rf "$work"
+  mkdir -p "$work"
+  dir=$(bench_dir "$top") || { echo "no testbench $top" > "$work/verdict"; return; }
+  (cd "$BUILD/baseline/src" && timeout "$TIMEOUT" "$SIM_RUN" "${dir}files.f" "$top" "$name" "$SEED" "$work/sim") \
+    > "$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 0 ] && grep -q '^RESULT PASS' "$log" && ! grep -q '^RESULT FAIL' "$log"; then
+    echo PASS > "$work/verdict"
+  elif [ "$rc" -eq 124 ]; then
+    echo "TIMEOUT (${TIMEOUT} s wall clock)" > "$work/verdict"
+  else
+    echo "FAIL (exit $rc, see $log)" > "$work/verdict"
+  fi
 }
 
 SELECT=("$@")
@@ -131,6 +175,28 @@ while IFS=$'\t' read -r id unit rest; do
   wanted "$id" "$unit" || continue
   ids+=("$id")
 done < "$TABLE"
+
+# Run each chosen row's test once on the unchanged sources
+rm -rf "$BUILD/baseline"
+mkdir -p "$BUILD/baseline/src"
+cp -r "$ROOT/rtl" "$ROOT/dv" "$BUILD/baseline/src/"
+while IFS=$'\t' read -r id unit class file line op old new test waiver; do
+  [ "$id" = id ] && continue
+  [ -n "$id" ] || continue
+  wanted "$id" "$unit" || continue
+  echo "$test"
+done < "$TABLE" | sort -u > "$BUILD/baseline/tests.txt"
+echo "mutants: $(wc -l < "$BUILD/baseline/tests.txt") tests on the unchanged RTL first"
+while read -r test; do
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
+  run_baseline "$test" &
+done < "$BUILD/baseline/tests.txt"
+wait
+while read -r test; do
+  echo "mutants: baseline $test: $(cat "$BUILD/baseline/$test/verdict")"
+done < "$BUILD/baseline/tests.txt"
 
 # Order the rows longest first. A row with no recorded time goes first.
 awk -F '\t' 'FILENAME == ARGV[1] {
@@ -162,6 +228,16 @@ nobuild=0
 timeout=0
 noresult=0
 gone=0
+nobaseline=0
+pending=0
+while IFS=$'\t' read -r id unit rest; do
+  [ "$id" = id ] && continue
+  [ -n "$id" ] || continue
+  if [ ${#SELECT[@]} -eq 0 ] && reason=$(pending_reason "$unit"); then
+    echo "$id $unit: PENDING, not run ($reason)"
+    pending=$((pending + 1))
+  fi
+done < "$TABLE"
 for id in "${ids[@]}"; do
   if [ ! -f "$BUILD/$id/verdict" ]; then
     echo "$id: NORESULT (runner left no verdict)"
@@ -177,12 +253,15 @@ for id in "${ids[@]}"; do
     NOBUILD*) nobuild=$((nobuild + 1)) ;;
     TIMEOUT*) timeout=$((timeout + 1)) ;;
     GONE*) gone=$((gone + 1)) ;;
+    NOBASELINE*) nobaseline=$((nobaseline + 1)) ;;
     *) noresult=$((noresult + 1)) ;;
   esac
 done
 
-echo "$killed killed, $survived survived, $waived waived, $timeout timeout, $nobuild nobuild, $gone gone, $noresult noresult"
+echo "$killed killed, $survived survived, $waived waived, $timeout timeout, $nobuild nobuild, $gone gone," \
+  "$nobaseline nobaseline, $noresult noresult, $pending pending"
 # Fail on a row whose line no longer holds its text, because text that moved needs its new
 # line in the table and a row whose line is gone leaves the table
 [ "$gone" -eq 0 ] || echo "mutants: give each gone row its new line, or take it out of the table"
-[ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$noresult" -eq 0 ] && [ "$gone" -eq 0 ]
+[ "$nobaseline" -eq 0 ] || echo "mutants: a row whose test fails on the unchanged RTL is not judged"
+[ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$noresult" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$nobaseline" -eq 0 ]
