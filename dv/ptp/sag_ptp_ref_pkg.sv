@@ -204,7 +204,7 @@ package sag_ptp_ref_pkg;
       bit          servo;
     } event_t;
 
-    localparam int HISTORY = 8192;
+    localparam int HISTORY = 65536;
 
     ref_time_t       now;
     longint          cycle;
