@@ -4,9 +4,13 @@ set -u
 BUILD=${BUILD:-build/coverage}
 JOBS=${JOBS:-2}
 SEED=${SEED:-1}
-# Compile the generated C++ unoptimized and the Verilator library optimized.
-# At -O1 the top-level bench compiles for far longer than its runs gain.
+# Compile the generated C++ of a testbench at -O0, or at FAST_OPT when its
+# recorded coverage runs take more than FAST_ABOVE CPU-seconds in all, and
+# the Verilator library at -O2. Only a long-running testbench gains more from
+# the faster runs than its optimized build costs.
 OPT=${OPT:--O0}
+FAST_OPT=${FAST_OPT:--O2}
+FAST_ABOVE=${FAST_ABOVE:-600}
 LIBRARY_OPT=${LIBRARY_OPT:--O2}
 SKIP=${SKIP:-dv/tests/coverage_skip.txt}
 DURATIONS=${DURATIONS:-dv/tests/durations.txt}
@@ -37,7 +41,7 @@ while read -r bench files top list; do
   grep -v '^#' "$list" | awk 'NF {print $1}' | sort -u | grep -vxF -f "$BUILD/$bench.skip" \
     | awk -v bench="$bench" -v files="$files" -v top="$top" '{print bench, files, top, $1}' >> "$BUILD/runs.txt"
 done < <(bash dv/benches.sh)
-echo "coverage: $(wc -l < "$BUILD/runs.txt") tests, $OPT with the library at $LIBRARY_OPT, $JOBS at a time"
+echo "coverage: $(wc -l < "$BUILD/runs.txt") tests, $JOBS at a time"
 
 # Start the longest runs first, by the coverage run times of DURATIONS. A test
 # with no recorded time goes first, because a new test may be long.
@@ -62,14 +66,15 @@ targets=$(awk -v build="$BUILD" '!seen[$1]++ {printf " %s/%s/obj/V%s", build, $1
   echo "all:$targets"
   awk '!seen[$1]++ {print $1, $2, $3}' "$BUILD/runs.sorted" | while read -r bench files top; do
     dir=$BUILD/$bench
+    recorded=$(awk -v top="$top" '$1 ~ /^[0-9]+$/ && $2 == "coverage" && index($3, top ".") == 1 {sum += $1}
+                 END {print sum + 0}' "$DURATIONS")
+    bench_opt=$OPT
+    [ "$recorded" -gt "$FAST_ABOVE" ] && bench_opt=$FAST_OPT
     echo
     echo "$dir/obj/V$top:"
-    echo "	@echo \"coverage: building $bench\""
     echo "	@mkdir -p $dir"
-    echo "	@verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \\"
-    echo "	  --output-split 20000 --output-groups $JOBS -f $files --top-module $top -Mdir $dir/obj < /dev/null > $dir.build.log 2>&1 \\"
-    echo "	  || { echo \"coverage: $bench does not build (see $dir.build.log)\"; exit 1; }"
-    echo "	+@\$(MAKE) -s -C $dir/obj -f V$top.mk OPT_FAST=$OPT OPT_SLOW=$OPT OPT_GLOBAL=$LIBRARY_OPT >> $dir.build.log 2>&1 \\"
+    echo "	@echo \"coverage: building $bench at $bench_opt, its recorded runs $recorded s\""
+    echo "	+@bash dv/coverage_build.sh $dir $files $top $bench_opt $LIBRARY_OPT > $dir.build.log 2>&1 \\"
     echo "	  || { echo \"coverage: $bench does not build (see $dir.build.log)\"; exit 1; }"
   done
   while read -r bench files top test; do
