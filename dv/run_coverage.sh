@@ -111,7 +111,21 @@ if [ ${#dats[@]} -eq 0 ]; then
   exit 1
 fi
 verilator_coverage --write-info "$BUILD/merged.info" "${dats[@]}"
-verilator_coverage --write "$BUILD/merged.cov" "${dats[@]}"
 verilator_coverage --annotate "$BUILD/annotated" "${dats[@]}" > /dev/null
-python3 dv/coverage_summary.py "$BUILD/merged.info" rtl/ "$BUILD/merged.cov" || status=1
+
+# Merge each testbench's runs for its covergroup bins
+bench_args=()
+while read -r bench; do
+  bench_dats=()
+  for dat in "${dats[@]}"; do
+    [[ "$dat" == "$BUILD/$bench/"* ]] && bench_dats+=("$dat")
+  done
+  [ ${#bench_dats[@]} -gt 0 ] || continue
+  verilator_coverage --write "$BUILD/$bench.cov" "${bench_dats[@]}"
+  bench_args+=(--bench "$bench=$BUILD/$bench.cov")
+done < <(awk '!seen[$1]++ {print $1}' "$BUILD/runs.sorted")
+
+# Report each top's own RTL against the target
+python3 dv/coverage_summary.py "$BUILD/merged.info" --part sag_top=rtl/sag.f --part "FRER=rtl/sag_frer.f-rtl/sag.f" \
+  --skip "$SKIP" "${bench_args[@]}" || status=1
 exit $status
