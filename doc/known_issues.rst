@@ -21,6 +21,13 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
+   * - ``tb_top.first_switch_head_window seed=3``
+     - On port 4, a 563-byte class 5 express frame popped about 5,080 ns
+       before the first boundary, which the length check fits, waits 702 ns
+       for a
+       preemptable fragment on the wire and ends 290 ns into the class 6
+       window at slot 0. See the weakness on express frames behind a
+       preemptable fragment.
 
 Not built yet
 -------------
@@ -142,6 +149,15 @@ Weaknesses
        commit 57ebae4 took 179 CPU-minutes, which is about 90 minutes on two
        cores even when no core idles, so coverage or the top-level tests
        must cost less.
+   * - Express frames behind a preemptable fragment
+     - The length check takes the first bit at the edge after the pop, but
+       an express frame popped while hold is low and a preemptable fragment
+       is on the wire waits for that fragment's remainder. An express frame
+       of a class that is open in free time can then run into the next
+       window, by up to the remainder. Hold does not prevent it, because it
+       rises only ``HOLD_ADVANCE`` before the window. This was seen at the
+       first switch after reset (``tb_top.first_switch_head_window`` on seed
+       3) and is inferred for any window, and no test aims at it.
    * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
      - The specification accepts 64 ns or more, but a preemptable frame can
        only be held once its non-preemptable remainder has gone out (about
