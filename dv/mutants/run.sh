@@ -47,12 +47,12 @@ pending_reason() {
   return 1
 }
 
-# Folder of a testbench top, as the test runner finds it
-bench_dir() {
-  local top=$1 dir
-  for dir in "$ROOT"/dv/unit/*/ "$ROOT"/dv/frer/ "$ROOT"/dv/ptp/; do
-    [ -f "$dir$top.sv" ] && { echo "${dir#"$ROOT"/}"; return 0; }
-  done
+# File list of a testbench top, from the testbench list that the test runner reads
+bench_files() {
+  local top=$1 bench files bench_top list
+  while read -r bench files bench_top list; do
+    [ "$bench_top" = "$top" ] && { echo "$files"; return 0; }
+  done < <(cd "$ROOT" && bash dv/benches.sh)
   return 1
 }
 
@@ -84,7 +84,7 @@ run_row() {
   local name=${test#*.}
   local work=$BUILD/$id
   local log=$work/run.log
-  local current changed dir rc verdict
+  local current changed files rc verdict
 
   # Fresh copy of the sources
   rm -rf "$work"
@@ -115,7 +115,7 @@ PY
     return
   fi
 
-  dir=$(bench_dir "$top") || {
+  files=$(bench_files "$top") || {
     echo "$id $unit $class $file:$line $op $test: NOBUILD (no testbench $top)" > "$work/verdict"
     return
   }
@@ -129,7 +129,7 @@ PY
 
   # Run the row's test inside the copy
   local start=$SECONDS
-  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "${dir}files.f" "$top" "$name" "$SEED" "$work/sim") \
+  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work/sim") \
     > "$log" 2>&1
   rc=$?
   echo "$((SECONDS - start)) mutant $id" >> "$BUILD/seconds.txt"
@@ -147,11 +147,11 @@ run_baseline() {
   local name=${test#*.}
   local work=$BUILD/baseline/$test
   local log=$work/run.log
-  local dir rc
+  local files rc
   rm -rf "$work"
   mkdir -p "$work"
-  dir=$(bench_dir "$top") || { echo "no testbench $top" > "$work/verdict"; return; }
-  (cd "$BUILD/baseline/src" && timeout "$TIMEOUT" "$SIM_RUN" "${dir}files.f" "$top" "$name" "$SEED" "$work/sim") \
+  files=$(bench_files "$top") || { echo "no testbench $top" > "$work/verdict"; return; }
+  (cd "$BUILD/baseline/src" && timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work/sim") \
     > "$log" 2>&1
   rc=$?
   if [ "$rc" -eq 0 ] && grep -q '^RESULT PASS' "$log" && ! grep -q '^RESULT FAIL' "$log"; then
