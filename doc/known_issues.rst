@@ -28,6 +28,26 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        preemptable fragment on the wire and ends 290 ns into the class 6
        window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
+   * - ``tb_ptp_top.ptp_set_step``, ``ptp_timestamps_all_ports``,
+       ``ptp_report_timing``, ``ptp_fifo_full``, ``ptp_servo_open_loop``,
+       ``ptp_servo_lock``, ``ptp_servo_jump``, ``ptp_holdover``,
+       ``ptp_servo_mode``, ``ptp_reset_midtraffic``, ``ptp_random`` on seeds
+       1 to 3, and ``tb_ptp_small.ptp_set_step``,
+       ``ptp_timestamps_all_ports`` and ``ptp_random``
+     - The event synchronizer makes the capture at core edge
+       ``SYNC_STAGES`` + 1 after the MAC edge, one edge before the
+       specification's edge ``SYNC_STAGES`` + 2, so every capture time is
+       one cycle (1.875 ns) early, a waiting report pairs and raises ready a
+       cycle early, and a servo sample's offset differs by 2 ns.
+   * - ``tb_ptp_top.ptp_mac_reset_alone``,
+       ``tb_ptp_small.ptp_mac_reset_alone``
+     - The capture cycle above, and the pairing rule itself. A MAC domain
+       reset at count 1 with the report of frame 1 still in flight leaves the
+       copy reloaded to 0. The report then comes after the quiet window, waits
+       (d = 1) and pairs with the capture of the first frame after the reset,
+       so its record carries the time of another frame. The testbench checks
+       every record against its own frame's SFD and fails the test there,
+       while the model, written to the specification, agrees with the RTL.
 
 Not built yet
 -------------
@@ -232,3 +252,23 @@ gPTP core
      - The row tests of the gPTP units do not pass on the RTL yet, and a test
        that fails unchanged can kill nothing. The units are listed in
        ``dv/mutants/pending.txt``, and each leaves it when its own tests pass.
+   * - Reports more than 256 cycles before their capture
+     - A transmit report given 256 cycles (480 ns) before its SFD waits
+       until cycle R + 256 and is dropped, because the capture comes 3 to 5
+       cycles after the SFD. Every record of the 480 ns step of
+       ``tb_ptp_top.ptp_report_timing`` is lost, and the test holds only the
+       steps from 470 ns before the SFD on to no loss.
+   * - Timestamp error with a slow first synchronizer flop
+     - The capture lies 3 to 5 cycles after the MAC edge, and the record
+       holds whole nanoseconds, so the error after ``COMP`` stays within one
+       cycle only while the skew into the first flop stays well below a
+       cycle. The time-stamp tests run with at most 200 ps of skew, the reset
+       tests with up to 1,700 ps.
+   * - Errored frames
+     - The specification leaves ``is_event`` of an errored frame to the
+       parser. The testbench reports errored frames as frames that are not
+       event messages.
+   * - The testbench's file list names the RTL files
+     - ``dv/ptp/files.f`` lists the files of ``rtl/sag_ptp.f`` but
+       ``sag_sync.sv``, in whose place it takes the synchronizer model, so a
+       file added to the RTL list must be added there too.
