@@ -842,3 +842,127 @@ smoke set leaves out the full-size tests that reach them:
      - ``frer_cmd_midtraffic`` and ``frer_reset_midtraffic``
    * - ``cg_frer_wrap.cp_kind.generate_wrap``
      - ``frer_generate_split``
+
+gPTP core
+---------
+
+The gPTP core has its own top-level testbench, ``dv/ptp/tb_ptp_top.sv``, and
+one reference model, ``dv/ptp/sag_ptp_ref_pkg.sv``, both written from the
+gPTP part of the interface specification and the port list of
+``sag_ptp_top`` alone. The model holds the clock cycle by cycle (increment,
+limit, sets, steps, step count, validity and the pulse per second), one
+time-stamp unit per source with its capture list, waiting report, quiet
+windows and miss counters, and the servo with its Sync table, offset, step
+decision, PI loop, lock and holdover timer.
+
+The testbench drives the core from these models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - What it does
+   * - MAC model, one per source (``tb_ptp_mac.sv``)
+     - Runs its own 125 MHz clock at an offset of up to ±100 ppm and a phase
+       drawn from the seed. It sends SFD pulses at line rate (672 ns) or
+       slower and presents the report of every frame in frame order, from
+       480 ns before to 2 µs after the SFD, with gPTP event messages among
+       errored and non-PTP frames. It resets its own domain on request, at a
+       given event count.
+   * - Synchronizer model (``dv/ptp/sag_sync.sv``)
+     - Stands in for ``rtl/sag_sync.sv`` in the file list, the way
+       ``dv/ram_models`` stand in for the RAM macros. Every input bit change
+       reaches the first flop after a skew of up to 1,700 ps, drawn per bit
+       when several bits change at once. The draw is a hash of the change
+       time, so the testbench repeats it and knows the capture cycle exactly.
+   * - Grandmaster (``tb_ptp_grandmaster.sv``)
+     - Keeps master time with a rate offset and jumps. The Follow_Up words of
+       each Sync (origin, correction with its fraction, link delay) are formed
+       from the master time at the Sync's SFD.
+   * - Software
+     - Accesses the registers through the project's APB master, writes each
+       Sync's sample after a lag of 0.5 to 2.5 Sync intervals, and reads the
+       records.
+
+The monitors compare, in every cycle, ``o_ptp_sec``, ``o_ptp_ns``,
+``o_ptp_valid``, ``o_pps``, every report ready and ``o_irq`` with the model,
+and every APB answer (``o_pslverr``, the refusal code and the read data) with
+the model's registers. Every servo result is applied to the model's clock, so
+each adjustment and step shows in the time output, and the tests also read
+``ADJUST_IN_FORCE``, ``LAST_OFFSET`` and ``SERVO_DROPS`` after each sample.
+Every record read must be the next one of its source in the model, and a read
+that finds the FIFO empty while a record is more than 32 cycles past the later
+of its report and capture fails the test. Independently of the model, each
+record's time must lie 0 to 16 ns after the local time at its own frame's SFD
+(before compensation), so a time paired with another frame is caught even
+where the model agrees. A test ends at its fifth mismatch, and a cycle
+watchdog ends every test.
+
+``dv/ptp_small`` runs the same testbench at 2 ports, a FIFO of 16 and 2 Sync
+slots, with a smoke set of six tests. Closed-loop tests use Syncs every
+31.25 µs and the reset gains, and park the MAC clocks of the unused sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``ptp_clock_exact``
+     - the time in every cycle across second wraps and the 2^48 s wrap, at
+       adjustments of 0, ±500 ppm and beyond the limit, and at other nominal
+       increments, with ``CLAMP`` and ``ADJUST_IN_FORCE``
+   * - ``ptp_set_step``
+     - sets and steps forward and back across second boundaries, at
+       2^47 - 1 s, a command at S + 9 refused and at S + 10 taken, a software
+       step that reaches the clock with a servo step, and captures and the
+       pulse per second around them
+   * - ``ptp_timestamps_all_ports``
+     - every source at line rate with minimum frames, every record, the
+       timestamp error within one core cycle, and the record entry latency
+       measured from ``STATUS.REC_COUNT``
+   * - ``ptp_report_timing``
+     - the report delay swept from 480 ns before to 2 µs after the SFD on all
+       sources, the entry latency at both ends, and no record lost from 470 ns
+       before the SFD on (review finding G4)
+   * - ``ptp_fifo_full``
+     - ``OVERFLOW_COUNT`` against the records made, the interrupt bits, a
+       Sync that the full FIFO drops still found by a sample, reads while
+       full, and no record corrupted
+   * - ``ptp_mac_reset_alone``
+     - each MAC domain reset alone at counts 1, 5 and 15 with reports in
+       flight and full skew, and a core reset at MAC count 9 (G1)
+   * - ``ptp_servo_open_loop``
+     - drawn offsets across second boundaries, corrections and gains, each
+       step and adjustment bit exact, saturation of the limit, missing and
+       stale samples
+   * - ``ptp_servo_lock``
+     - master 100 ppm off and 500 ns away: lock within 32 samples, then the
+       offset against the grandmaster within ±20 ns, and the first adjustment
+       negative with the local clock 100 ns ahead (G3)
+   * - ``ptp_servo_jump``
+     - a 50 µs master jump with Follow_Up lags of 0.5, 1.3 and 2.5 intervals:
+       exactly one step and lock within 32 samples (G2)
+   * - ``ptp_holdover``
+     - samples stopped for twice the holdover limit, then resumed 200 ns
+       away: the time valid after one sample and lock within 32 (G5)
+   * - ``ptp_servo_mode``
+     - software frequency writes, servo on and off without a frequency jump,
+       ``ADJUST`` refused while on, the step of the first sample, and a
+       sample abandoned by servo off
+   * - ``ptp_register_ranges``
+     - every refusal code at and beyond each limit, the order of the checks,
+       and the busy windows of ``CLOCK_CMD``, ``NOMINAL_NS`` and
+       ``SAMPLE_SEQ``
+   * - ``ptp_reset_midtraffic``
+     - a core reset in mid-traffic with a write in the first cycle after it,
+       and each MAC domain reset with an SFD in the first MAC cycle after it
+   * - ``ptp_random``
+     - traffic, steps, adjustments, MAC resets, ``COMP`` and ``PPS_WIDTH``
+       writes drawn from the seed, every draw printed, on seeds 1 to 3
+
+You run the tests with ``make test ONLY=ptp``. On the RTL on main only
+``ptp_clock_exact`` and ``ptp_register_ranges`` pass, at both sizes. The other
+tests are marked ``known`` and listed in ``doc/known_issues.rst``, because the
+RTL makes each capture one cycle before the edge that the specification gives.
+The testbench also builds and runs in Verilator, which ``make coverage``
+uses.
