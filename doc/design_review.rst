@@ -552,3 +552,87 @@ against the reference model.
        takes well under 4,096 cycles. Faster input is held by the handshake
        and is never lost.
      - ``tb_frer_top.frer_perf`` (sweep length at full load)
+
+Review of the gPTP plan
+-----------------------
+
+One reviewer read the plan of ``sag_ptp_top`` before design work and worked
+cases through ordinary operation, limits, errors, mode changes and the
+budgets. The budgets that were recomputed fit: 16 record sources bring at most
+16 records per 358 cycles against one FIFO write per cycle, at most four
+captures wait for reports within 2 µs against a 4-bit event number, ±500 ppm
+of 1.875 ns is ±4,026,532 units of 2^-32 ns, and a 100 ppm error moves the
+time by 3.1 ns per 31.25 µs sample. The findings G1 to G5 were fixed in the
+plan before the specification was written. ``tb_ptp_top`` tests run at the
+gPTP top level against the reference model. On the RTL on main every test
+below fails, because the RTL captures one cycle before the edge that the
+specification gives (see ``doc/known_issues.rst``), so no finding is shown
+closed by a passing test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - Port 3's receive count was 5 (Gray 0111) when its MAC domain alone
+       reset to 0000. The synchronizer showed 0111, 0001, 0000, so the core
+       captured two false events, and the first frame after the reset,
+       numbered 1, paired with a false capture and got a time 672 ns early.
+       A core reset alone at MAC count 9 did the same with report 9.
+     - high
+     - A reset flag crosses beside the count. While it is set, for the
+       synchronizer depth after it and after the core reset, count changes
+       are ignored, waiting captures and reports are flushed, and the core
+       reloads its copy of the count. The MAC's numbering restarts with its
+       count.
+     - ``tb_ptp_top.ptp_mac_reset_alone`` (fails, see known issues: besides
+       the capture cycle, a report of frame 1 that comes after the quiet
+       window of a reset at count 1 still pairs with the new frame 1),
+       ``tb_ptp_top.ptp_reset_midtraffic``
+   * - G2
+     - A 50 µs master jump with Syncs every 31.25 µs and Follow_Up written
+       1.3 intervals late: sample n stepped the clock, sample n + 1 used a
+       Sync captured before that step and stepped again, and the offsets
+       cycled without end.
+     - high
+     - Each Sync time keeps the clock's step count at its capture, every set
+       and step advances it, and a sample whose Sync is older than the last
+       step is counted and ignored.
+     - ``tb_ptp_top.ptp_servo_jump`` (fails on the capture cycle)
+   * - G3
+     - With the local clock 100 ns ahead the offset is +100 ns, and an
+       adjustment of KP × offset plus the integral grew the increment, so
+       the loop ran away to the limit.
+     - medium
+     - integral ← sat(integral − KI × offset), adjustment ← sat(integral −
+       KP × offset) with unsigned gains, and a positive offset means that
+       the local clock is ahead.
+     - ``tb_ptp_top.ptp_servo_lock`` (fails on the capture cycle),
+       ``tb_ptp_top.ptp_servo_open_loop``
+   * - G4
+     - A transmit report given at frame start reached the core before its
+       SFD had crossed the synchronizer and found no capture, and a receive
+       report comes at least 368 ns after its SFD, so a budget of 32 cycles
+       from capture to record failed on every received message.
+     - medium
+     - A report whose event number is ahead of the copy waits up to 256
+       cycles for its capture, and the budget is 32 cycles from the later of
+       the report and its capture.
+     - ``tb_ptp_top.ptp_report_timing`` (fails on the capture cycle; a
+       report 480 ns before its SFD is still dropped, see known issues),
+       ``tb_ptp_top.ptp_timestamps_all_ports``
+   * - G5
+     - With the grandmaster gone for 2 s and a holdover limit of 1 s the
+       time went invalid. Samples that resumed with a 200 ns offset, below
+       the step threshold, ran the PI loop and never stepped, so the time
+       stayed invalid.
+     - medium
+     - The first sample after the time went invalid steps the clock and
+       makes the time valid. The holdover timer runs only while the servo is
+       on.
+     - ``tb_ptp_top.ptp_holdover`` (fails on the capture cycle)
