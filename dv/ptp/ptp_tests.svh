@@ -352,10 +352,17 @@
     // MAC resets alone, each followed by an SFD in the first MAC cycle after it
     for (int s = 0; s < SOURCES; s++) begin
       bit popped;
-      queue_mixed(s, 6, 8, 600_000);
+      longint start;
+      start = cycle;
+      while ((frames_to_send[s].size() != 0 || !mac_idle[s]) && cycle - start < 100_000)
+        pop_record(popped);
+      restart_idle[s] = 0;
       reset_requests[s] = 2;
+      frames_to_send[s].push_back(event_frame(s, 4'd2, 600_000));
+      queue_mixed(s, 3, LINE_RATE_EDGES, 600_000);
       while (reset_requests[s] != 0) pop_record(popped);
       wait_window_over(s);
+      restart_idle[s] = 6;
     end
     pop_while_traffic();
     expect_all_read("reset in mid-traffic");

@@ -32,6 +32,7 @@
       mac_ppm[s] = real'(int'(random_below(2001)) - 1000) / 10.0;
       mac_phase_ps[s] = real'(random_below(8000));
       parked[s] = (s >= SOURCES);
+      restart_idle[s] = 6;
     end
     $display("[0] MAC clocks: source 0 at %.1f ppm, source 1 at %.1f ppm, phases drawn from the seed",
              mac_ppm[0], mac_ppm[1]);
@@ -256,7 +257,8 @@
       sfd_seen_t seen;
       seen = sfd_seen[source][i];
       if (!seen.frame.is_event || seen.frame.seq_id != r.seq_id) continue;
-      if (!seen.local_known) return;
+      // A set or step between the SFD and its capture moves the time under the record
+      if (!seen.local_known || seen.local_steps != r.steps) return;
       error = real'((longint'(r.sec) - longint'(seen.local_sec)) * NS_PER_SEC +
                     (longint'(r.ns) - longint'(seen.local_ns))) - seen.local_extra_ns;
       latency = error + real'(r.comp);
@@ -360,19 +362,10 @@
 
   function automatic bit traffic_idle();
     for (int s = 0; s < SOURCES; s++) begin
-      if (frames_to_send[s].size() != 0) return 0;
+      if (frames_to_send[s].size() != 0 || !mac_idle[s]) return 0;
       if (!(s % 2 ? tx_report_ready[s/2] : rx_report_ready[s/2])) return 0;
     end
-    return all_macs_idle();
-  endfunction
-
-  function automatic bit all_macs_idle();
-    return g_source[0].u_mac.idle() && g_source[1].u_mac.idle() && g_source[2].u_mac.idle() &&
-        g_source[3].u_mac.idle() && g_source[4].u_mac.idle() && g_source[5].u_mac.idle() &&
-        g_source[6].u_mac.idle() && g_source[7].u_mac.idle() && g_source[8].u_mac.idle() &&
-        g_source[9].u_mac.idle() && g_source[10].u_mac.idle() && g_source[11].u_mac.idle() &&
-        g_source[12].u_mac.idle() && g_source[13].u_mac.idle() && g_source[14].u_mac.idle() &&
-        g_source[15].u_mac.idle();
+    return 1;
   endfunction
 
   // Wait until every frame is sent and reported and every wait is over

@@ -53,6 +53,8 @@ package tb_ptp_bench_pkg;
   int unsigned reset_after_count[SOURCES_MAX];
   bit        reset_armed[SOURCES_MAX];
   bit        parked[SOURCES_MAX];
+  bit        mac_idle[SOURCES_MAX];
+  int unsigned restart_idle[SOURCES_MAX];
   real       mac_ppm[SOURCES_MAX];
   real       mac_phase_ps[SOURCES_MAX];
 

@@ -27,9 +27,8 @@ module tb_ptp_mac #(
   // 256 core cycles (480 ns) ahead of its SFD
   localparam longint PLAN_LEAD = 64;
 
-  // Quiet MAC cycles before a reset may start and after it ends
+  // Quiet MAC cycles before a reset may start
   localparam longint RESET_GUARD = 3;
-  localparam longint RESTART_IDLE = 6;
 
   typedef struct {
     longint     sfd_edge;
@@ -126,15 +125,17 @@ module tb_ptp_mac #(
       count = '0;
       planned_count = '0;
       if (flag_log[SOURCE].size() != 0) flag_log[SOURCE][$].fall_ps = edge_ps(next_rise);
-      next_free_edge = next_rise + RESTART_IDLE;
+      next_free_edge = next_rise + restart_idle[SOURCE];
     end
 
-    // Plan the next frame PLAN_LEAD edges ahead
-    if (frames_to_send[SOURCE].size() != 0 && next_free_edge <= next_rise + PLAN_LEAD) begin
+    // Plan the next frame, PLAN_LEAD edges ahead when its report goes out before the SFD
+    if (frames_to_send[SOURCE].size() != 0 &&
+        next_free_edge <= next_rise + lead_of(frames_to_send[SOURCE][0]) &&
+        !(reset_requests[SOURCE] > 0 && !reset_armed[SOURCE])) begin
       planned_t entry;
       report_t report;
       entry.frame = frames_to_send[SOURCE].pop_front();
-      entry.sfd_edge = next_rise + PLAN_LEAD;
+      entry.sfd_edge = next_rise + lead_of(entry.frame);
       if (entry.sfd_edge < next_free_edge) entry.sfd_edge = next_free_edge;
       planned_count = planned_count + 4'd1;
       entry.number = planned_count;
@@ -160,6 +161,10 @@ module tb_ptp_mac #(
       sfd_log[SOURCE].push_back('{at_ps: edge_ps(next_rise), number: count, frame: entry.frame});
     end
   endtask
+
+  function automatic longint lead_of(frame_t frame);
+    return (frame.report_delay_ps < 0) ? PLAN_LEAD : 0;
+  endfunction
 
   // Drop the frames not yet started and their reports, which the parser never gives
   function automatic void cancel_planned();
@@ -203,6 +208,8 @@ module tb_ptp_mac #(
     end
     o_report_valid <= presenting;
   end
+
+  always @(negedge i_core_clk) mac_idle[SOURCE] = idle();
 
   function automatic bit idle();
     return frames_to_send[SOURCE].size() == 0 && planned.size() == 0 && reports.size() == 0 &&

@@ -24,6 +24,7 @@
     logic [47:0] local_sec;
     logic [29:0] local_ns;
     real         local_extra_ns;
+    logic [7:0]  local_steps;
     bit          local_known;
   } sfd_seen_t;
 
@@ -554,6 +555,7 @@
       seen.frame = entry.frame;
       seen.capture_cycle = sync_catch_edge(entry.at_ps) + SYNC_STAGES + 1;
       seen.local_known = 0;
+      seen.local_steps = '0;
       sfd_seen[s].push_back(seen);
       plan.cycle = seen.capture_cycle;
       plan.number = entry.number;
@@ -640,6 +642,7 @@
         seen = sfd_seen[s][plan.sfd_index];
         seen.local_known = local_time_at(seen.at_ps, seen.local_sec, seen.local_ns,
                                          seen.local_extra_ns);
+        seen.local_steps = m_clock.steps_of(core_edge_after(seen.at_ps) - 1);
         sfd_seen[s][plan.sfd_index] = seen;
       end
     end
