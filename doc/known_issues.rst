@@ -38,7 +38,10 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        ``SYNC_STAGES`` + 1 after the MAC edge, one edge before the
        specification's edge ``SYNC_STAGES`` + 2, so every capture time is
        one cycle (1.875 ns) early, a waiting report pairs and raises ready a
-       cycle early, and a servo sample's offset differs by 2 ns.
+       cycle early, and a servo sample's offset differs by 2 ns. The quiet
+       window of a MAC reset starts and ends a cycle early as well. A copy of
+       the testbench moved by that cycle passes every one of these tests on
+       seed 1, so no other difference was seen.
    * - ``tb_ptp_top.ptp_mac_reset_alone``,
        ``tb_ptp_small.ptp_mac_reset_alone``
      - The capture cycle above, and the pairing rule itself. A MAC domain
