@@ -894,8 +894,8 @@ Every record read must be the next one of its source in the model, and a read
 that finds the FIFO empty while a record is more than 32 cycles past the later
 of its report and capture fails the test. Independently of the model, each
 record's time must lie 0 to 16 ns after the local time at its own frame's SFD
-(before compensation), so a time paired with another frame is caught even
-where the model agrees. A test ends at its fifth mismatch, and a cycle
+(before compensation, and unless a set or step came between the two), so a
+time paired with another frame is caught even where the model agrees. A test ends at its fifth mismatch, and a cycle
 watchdog ends every test.
 
 ``dv/ptp_small`` runs the same testbench at 2 ports, a FIFO of 16 and 2 Sync
