@@ -22,12 +22,14 @@ module sag_ptp_event_sync
     output logic                   o_reload
 );
 
-  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 2);
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   logic [EVENT_NUM_W-1:0] gray_r;
   logic                   flag_r;
   logic [EVENT_NUM_W-1:0] gray_sync;
   logic                   flag_sync;
+  logic                   flag_seen_r;
+  logic [EVENT_NUM_W-1:0] gray_delayed_r;
   logic [EVENT_NUM_W-1:0] gray_seen_r;
   logic [EVENT_NUM_W-1:0] copy_r;
   logic [    QUIET_W-1:0] quiet_left_r;
@@ -84,30 +86,32 @@ module sag_ptp_event_sync
       .o_q    (flag_sync)
   );
 
-  // Delay the count one flop behind the flag, so a count cleared by the reset is never seen
-  // before its flag, whatever the skew of the crossing
+  // Register the flag once and the count twice, so a count cleared by the reset is never seen
+  // before its flag, whatever the skew of the crossing. The flag reads as set during the core
+  // reset, so the window after it starts in the first cycle out of reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gray_seen_r <= '0;
+      flag_seen_r    <= 1'b1;
+      gray_delayed_r <= '0;
+      gray_seen_r    <= '0;
     end else begin
-      gray_seen_r <= gray_sync;
+      flag_seen_r    <= flag_sync;
+      gray_delayed_r <= gray_sync;
+      gray_seen_r    <= gray_delayed_r;
     end
   end
 
-  // Hold the quiet window after the flag falls. The count starts one above the window in
-  // reset, so the window covers exactly the first cycles after the core reset.
+  // Hold the quiet window after the flag falls
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quiet_left_r <= QUIET_W'(QUIET_CYCLES + 1);
-    end else if (flag_sync) begin
+    if (!i_rst_n || flag_seen_r) begin
       quiet_left_r <= QUIET_W'(QUIET_CYCLES);
     end else if (quiet_left_r != '0) begin
       quiet_left_r <= quiet_left_r - 1'b1;
     end
   end
 
-  assign quiet = flag_sync || quiet_left_r != '0;
-  assign reload = !flag_sync && quiet_left_r == QUIET_W'(1);
+  assign quiet = flag_seen_r || quiet_left_r != '0;
+  assign reload = !flag_seen_r && quiet_left_r == QUIET_W'(1);
 
   // Detect a change against the copy and reload the copy as the window ends
   assign event_seen = !quiet && gray_seen_r != copy_r;
