@@ -606,14 +606,22 @@
         5: shift_ns = -9_999 - longint'(random_below(2));
         default: shift_ns = longint'(random_below(400)) - 200;
       endcase
+
+      // Draw a new correction and move the origin by it and by the shift, in 2^-16 ns
       begin
-        logic [127:0] total;
-        total = 128'(f.sec) * 128'(NS_PER_SEC) + 128'(f.ns) - 128'(shift_ns);
-        f.sec = 48'(total / 128'(NS_PER_SEC));
-        f.ns = 30'(total % 128'(NS_PER_SEC));
+        logic signed [127:0] total;
+        logic signed [127:0] origin;
+        longint corr_ns;
+        total = (128'(f.sec) * 128'(NS_PER_SEC) + 128'(f.ns)) * 65536 +
+            128'(f.corr_ns) * 65536 + 128'(f.corr_frac);
+        corr_ns = longint'(random_below(2_000_000)) - 1_000_000;
+        origin = total - 128'(corr_ns) * 65536 - 128'(shift_ns) * 65536;
+        f.corr_ns = corr_ns;
+        f.corr_frac = origin[15:0];
+        origin = origin >>> 16;
+        f.sec = 48'(origin / 128'(NS_PER_SEC));
+        f.ns = 30'(origin % 128'(NS_PER_SEC));
       end
-      f.corr_ns = longint'(random_below(2_000_000)) - 1_000_000;
-      f.corr_frac = 16'(random_below(65536));
       if (random_below(4) == 0)
         apb_accepted(PR_KP, {10'd0, 6'(random_below(48)), 16'(random_below(65536))}, "KP drawn");
       if (random_below(4) == 0)
