@@ -28,29 +28,16 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        preemptable fragment on the wire and ends 290 ns into the class 6
        window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-   * - ``tb_ptp_top.ptp_set_step``, ``ptp_timestamps_all_ports``,
-       ``ptp_report_timing``, ``ptp_fifo_full``, ``ptp_servo_open_loop``,
-       ``ptp_servo_lock``, ``ptp_servo_jump``, ``ptp_holdover``,
-       ``ptp_servo_mode``, ``ptp_reset_midtraffic``, ``ptp_random`` on seeds
-       1 to 3, and ``tb_ptp_small.ptp_set_step``,
-       ``ptp_timestamps_all_ports`` and ``ptp_random``
-     - The event synchronizer makes the capture at core edge
-       ``SYNC_STAGES`` + 1 after the MAC edge, one edge before the
-       specification's edge ``SYNC_STAGES`` + 2, so every capture time is
-       one cycle (1.875 ns) early, a waiting report pairs and raises ready a
-       cycle early, and a servo sample's offset differs by 2 ns. The quiet
-       window of a MAC reset starts and ends a cycle early as well. A copy of
-       the testbench moved by that cycle passes every one of these tests on
-       seed 1, so no other difference was seen.
    * - ``tb_ptp_top.ptp_mac_reset_alone``,
        ``tb_ptp_small.ptp_mac_reset_alone``
-     - The capture cycle above, and the pairing rule itself. A MAC domain
-       reset at count 1 with the report of frame 1 still in flight leaves the
-       copy reloaded to 0. The report then comes after the quiet window, waits
-       (d = 1) and pairs with the capture of the first frame after the reset,
-       so its record carries the time of another frame. The testbench checks
-       every record against its own frame's SFD and fails the test there,
-       while the model, written to the specification, agrees with the RTL.
+     - The specification's pairing rule. A MAC domain reset at count 1 with
+       the report of frame 1 still in flight leaves the copy reloaded to 0.
+       The report comes after the quiet window, waits (d = 1) and pairs with
+       the capture of the first frame after the reset, so its record carries
+       the time of another frame (on seed 1, source 0's record of sequenceId
+       0 lies 119 ns after its own SFD). The model, written to the
+       specification, agrees with the RTL in every record and counter, and
+       the testbench's own-SFD check fails the test.
 
 Not built yet
 -------------
