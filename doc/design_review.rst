@@ -564,10 +564,10 @@ captures wait for reports within 2 µs against a 4-bit event number, ±500 ppm
 of 1.875 ns is ±4,026,532 units of 2^-32 ns, and a 100 ppm error moves the
 time by 3.1 ns per 31.25 µs sample. The findings G1 to G5 were fixed in the
 plan before the specification was written. ``tb_ptp_top`` tests run at the
-gPTP top level against the reference model. On the RTL on main every test
-below fails, because the RTL captures one cycle before the edge that the
-specification gives (see ``doc/known_issues.rst``), so no finding is shown
-closed by a passing test yet.
+gPTP top level against the reference model. Every test below passes on the
+RTL on main (``make test ONLY=ptp``) but ``ptp_mac_reset_alone``, which
+shows that the fix of G1 does not cover a report that comes after the quiet
+window.
 
 .. list-table::
    :header-rows: 1
@@ -590,10 +590,10 @@ closed by a passing test yet.
        are ignored, waiting captures and reports are flushed, and the core
        reloads its copy of the count. The MAC's numbering restarts with its
        count.
-     - ``tb_ptp_top.ptp_mac_reset_alone`` (fails, see known issues: besides
-       the capture cycle, a report of frame 1 that comes after the quiet
-       window of a reset at count 1 still pairs with the new frame 1),
-       ``tb_ptp_top.ptp_reset_midtraffic``
+     - ``tb_ptp_top.ptp_mac_reset_alone`` (fails: a report of frame 1 that
+       comes after the quiet window of a reset at count 1 pairs with the new
+       frame 1, see ``doc/known_issues.rst``),
+       ``tb_ptp_top.ptp_reset_midtraffic`` (passes)
    * - G2
      - A 50 µs master jump with Syncs every 31.25 µs and Follow_Up written
        1.3 intervals late: sample n stepped the clock, sample n + 1 used a
@@ -603,7 +603,8 @@ closed by a passing test yet.
      - Each Sync time keeps the clock's step count at its capture, every set
        and step advances it, and a sample whose Sync is older than the last
        step is counted and ignored.
-     - ``tb_ptp_top.ptp_servo_jump`` (fails on the capture cycle)
+     - ``tb_ptp_top.ptp_servo_jump`` (passes: one step at each lag, lock
+       again 9, 11 and 12 samples after the jump at lags 0.5, 1.3 and 2.5)
    * - G3
      - With the local clock 100 ns ahead the offset is +100 ns, and an
        adjustment of KP × offset plus the integral grew the increment, so
@@ -612,8 +613,8 @@ closed by a passing test yet.
      - integral ← sat(integral − KI × offset), adjustment ← sat(integral −
        KP × offset) with unsigned gains, and a positive offset means that
        the local clock is ahead.
-     - ``tb_ptp_top.ptp_servo_lock`` (fails on the capture cycle),
-       ``tb_ptp_top.ptp_servo_open_loop``
+     - ``tb_ptp_top.ptp_servo_lock`` (passes: first adjustment -4,026,532 at
+       an offset of 100 ns), ``tb_ptp_top.ptp_servo_open_loop`` (passes)
    * - G4
      - A transmit report given at frame start reached the core before its
        SFD had crossed the synchronizer and found no capture, and a receive
@@ -623,9 +624,9 @@ closed by a passing test yet.
      - A report whose event number is ahead of the copy waits up to 256
        cycles for its capture, and the budget is 32 cycles from the later of
        the report and its capture.
-     - ``tb_ptp_top.ptp_report_timing`` (fails on the capture cycle; a
-       report 480 ns before its SFD is still dropped, see known issues),
-       ``tb_ptp_top.ptp_timestamps_all_ports``
+     - ``tb_ptp_top.ptp_report_timing`` (passes from 470 ns before the SFD
+       on; a report 480 ns before its SFD is dropped, see known issues),
+       ``tb_ptp_top.ptp_timestamps_all_ports`` (passes)
    * - G5
      - With the grandmaster gone for 2 s and a holdover limit of 1 s the
        time went invalid. Samples that resumed with a 200 ns offset, below
@@ -635,4 +636,5 @@ closed by a passing test yet.
      - The first sample after the time went invalid steps the clock and
        makes the time valid. The holdover timer runs only while the servo is
        on.
-     - ``tb_ptp_top.ptp_holdover`` (fails on the capture cycle)
+     - ``tb_ptp_top.ptp_holdover`` (passes: valid after the first sample,
+       lock after 9)

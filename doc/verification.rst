@@ -960,9 +960,47 @@ slots, with a smoke set of six tests. Closed-loop tests use Syncs every
      - traffic, steps, adjustments, MAC resets, ``COMP`` and ``PPS_WIDTH``
        writes drawn from the seed, every draw printed, on seeds 1 to 3
 
-You run the tests with ``make test ONLY=ptp``. On the RTL on main only
-``ptp_clock_exact`` and ``ptp_register_ranges`` pass, at both sizes. The other
-tests are marked ``known`` and listed in ``doc/known_issues.rst``, because the
-RTL makes each capture one cycle before the edge that the specification gives.
-The testbench also builds and runs in Verilator, which ``make coverage``
-uses.
+You run the tests with ``make test ONLY=ptp``. On the RTL on main every test
+passes at both sizes but ``ptp_mac_reset_alone``, which is marked ``known``
+and listed in ``doc/known_issues.rst``. The longest, ``ptp_servo_lock``, runs
+for 15 s. The testbench also builds and runs in Verilator, which
+``make coverage`` uses.
+
+.. list-table:: Figures measured by ``make test ONLY=ptp`` on seed 1
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+     - Measured
+     - Test
+   * - timestamp error after ``COMP`` (6 ns), skew up to 200 ps
+     - ±1 core cycle (±1.875 ns)
+     - -1.143 to 1.577 ns over 488 records
+     - ``ptp_timestamps_all_ports``
+   * - record entry after the later of report and capture, every source at
+       line rate
+     - 32 cycles
+     - 5 cycles (16 cycles with reports 2 µs after the SFD)
+     - ``ptp_timestamps_all_ports``, ``ptp_report_timing``
+   * - lock, master 100 ppm off and 500 ns away
+     - 32 samples
+     - 9 samples
+     - ``ptp_servo_lock``
+   * - offset against the grandmaster over 16 samples after lock
+     - ±20 ns
+     - within 1.79 ns
+     - ``ptp_servo_lock``
+   * - lock after a 50 µs jump at Follow_Up lags of 0.5, 1.3 and 2.5
+       intervals
+     - 32 samples, one step
+     - 9, 11 and 12 samples, one step each
+     - ``ptp_servo_jump``
+   * - lock after holdover past its limit and a 200 ns offset
+     - valid after one sample, lock within 32
+     - valid after one sample, lock after 9
+     - ``ptp_holdover``
+
+The entry latency is read from ``STATUS.REC_COUNT`` every other cycle while no
+record is popped, holding the k-th record into the FIFO against the k-th
+record that the model made, because the order between sources is the
+arbiter's.
