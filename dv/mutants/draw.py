@@ -453,6 +453,9 @@ def op_const(expr, ctx):
 def op_drop_term(expr, ctx):
     for tokens in (["||"], ["&&"], ["|"], ["&"]):
         pieces, seps = split_top(expr, tokens)
+        # A reduction operator has no left operand to keep
+        if not pieces[0].strip():
+            continue
         if len(pieces) > 2 or (len(pieces) == 2 and "?" not in expr):
             return seps[0].join(pieces[:-1]).rstrip()
     return None
@@ -685,8 +688,10 @@ def known_tests(unit):
         return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 
 
-def draw(count, seed, taken, first_id):
+def draw(count, seed, taken, first_id, unit=None):
     pool = [c for c in candidates() if (c["file"], c["old"].strip()) not in taken]
+    if unit:
+        pool = [c for c in pool if c["unit"] == unit]
     log("%d candidate lines in %d files" % (len(pool), len({c["file"] for c in pool})))
     by_key = {"%s:%d" % (c["file"], c["line"]): c for c in pool}
     split = quotas(pool, count, 2 if count >= 2 * len(UNITS) else 0)
@@ -737,6 +742,7 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the one-line RTL faults of the mutant table")
     parser.add_argument("--add", type=int, metavar="N", help="append N new rows to the table")
     parser.add_argument("--print", action="store_true", help="print the draw, write nothing")
+    parser.add_argument("--unit", help="with --add, draw only from this unit's lines, to refill its share")
     parser.add_argument("--block", choices=["tas", "frer", "ptp"], default="tas",
                         help="draw from the lines of sag_top (tas), sag_frer_top (frer) or sag_ptp_top (ptp)")
     args = parser.parse_args()
@@ -763,7 +769,7 @@ def main():
         first_id = max(int(row[0][1:]) for row in rows) + 1
         seed = "%s-add-%d" % (SEED, first_id) if args.block == "tas" else "%s-%s-%d" % (SEED, args.block, first_id)
         log("seed %s" % seed)
-        new_rows = draw(args.add, seed, taken, first_id)
+        new_rows = draw(args.add, seed, taken, first_id, args.unit)
         if args.print:
             for row in new_rows:
                 print("\t".join(row))
