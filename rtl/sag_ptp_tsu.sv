@@ -111,6 +111,7 @@ module sag_ptp_tsu
   logic        [        SLOTS-1:0]                  slot_oldest;
   logic        [        SLOTS-1:0]                  slot_free;
   logic        [        SLOTS-1:0]                  slot_write;
+  logic        [        SLOTS-1:0]                  slot_store;
   logic                                             list_full;
   logic        [       DROP_W-1:0]                  capture_drops;
   capture_t                                         pick_data;
@@ -231,7 +232,9 @@ module sag_ptp_tsu
     end
   end
 
-  // Write a new capture into the slot it evicts or the first free one
+  // Write a new capture into the slot it evicts or the first free one. The data and the order
+  // are written whatever the report of the cycle decides, which keeps the report off the wide
+  // write enables, and only the valid bit waits for the decision.
   always_comb begin
     slot_free = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
@@ -241,9 +244,10 @@ module sag_ptp_tsu
       end
     end
     slot_write = '0;
-    if (fresh_store) begin
+    if (fresh_push) begin
       slot_write = list_full ? slot_evict : slot_free;
     end
+    slot_store = fresh_store ? slot_write : '0;
   end
 
   // Count the captures that leave without a report
@@ -262,11 +266,11 @@ module sag_ptp_tsu
       slot_valid_r  <= '0;
       slot_before_r <= '0;
     end else begin
-      slot_valid_r <= slot_keep | slot_write;
+      slot_valid_r <= slot_keep | slot_store;
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_write[s]) begin
           for (int t = 0; t < SLOTS; t++) begin
-            slot_before_r[t][s] <= t != s && slot_keep[t] && !slot_write[t];
+            slot_before_r[t][s] <= t != s && slot_valid_r[t];
             slot_before_r[s][t] <= 1'b0;
           end
         end
