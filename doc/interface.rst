@@ -2284,9 +2284,10 @@ Name               Value                  Meaning
 ``SYNC_SLOTS``     4 (2 to 8 legal)       Sync receive times kept for the slave
                                           port
 ``SYNC_STAGES``    2 (2 or 3 legal)       flops of each synchronizer
-``QUIET_CYCLES``   ``SYNC_STAGES`` + 2    core cycles of the quiet window after
+``QUIET_CYCLES``   1,100                  core cycles of the quiet window after
                                           a reset flag falls or the core reset
-                                          ends
+                                          ends, more than the 2 µs by which a
+                                          report can follow its SFD
 ``CLOCK_LAG``      8                      cycles from a clock input to the
                                           first time output that shows it
 ``NOMINAL_LAG``    48                     the same for a new nominal increment
@@ -2331,7 +2332,11 @@ it. The core sees the reset flag, flushes that source's waiting captures and
 reports, and loses only the records of the frames whose SFD or report falls
 between the last event before the reset and the end of its quiet window. No
 other source and no register is touched, and no time is ever paired with
-another frame.
+another frame. The quiet window outlasts the latest report of a frame sent or
+received before the reset, so every such report is dropped and counted in the
+window and can never wait for a capture numbered after the reset. Without
+that, the report of frame 1 in flight across a reset at count 1 would pair
+with the first frame after the reset.
 
 Ports
 -----
