@@ -225,7 +225,7 @@
       int unsigned lost;
       lost = 0;
       for (int s = 0; s < SOURCES; s++)
-        foreach (sweep_seq[s][i])
+        for (int i = 0; i < sweep_seq[s].size(); i++)
           if (sweep_delay[s][i] == delays_ns[d] &&
               !record_seen.exists($sformatf("%0d:%0d", s, sweep_seq[s][i])))
             lost++;
@@ -292,6 +292,7 @@
             flags_seen[s] < flag_log[s].size()) && cycle - start < limit)
       wait_cycles(8);
     if (reset_requests[s] != 0) fail($sformatf("source %0d reset never started", s));
+    if (quiet_windows[s].size() != 0) wait_until_cycle(quiet_windows[s][$].last + 16);
     wait_cycles(16);
   endtask
 

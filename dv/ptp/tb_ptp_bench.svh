@@ -387,6 +387,8 @@
     drain_records();
   endtask
 
+  longint entry_worst = 0;
+
   // Measure the record entry latency from STATUS.REC_COUNT, read every other cycle while no
   // record is popped. The k-th record into the FIFO is held against the k-th record that the
   // model made, because the order between sources is the arbiter's.
@@ -432,8 +434,6 @@
                    what, worst, ready.size()));
     if (worst > entry_worst) entry_worst = worst;
   endtask
-
-  longint entry_worst = 0;
 
   // Park the MAC clocks of every source but the listed ones
   function automatic void park_all_but(int keep[$]);

@@ -17,7 +17,7 @@ module tb_ptp_top #(
 
   localparam int unsigned SOURCES = 2 * PORTS;
   localparam int unsigned SYNC_STAGES = 2;
-  localparam int unsigned QUIET_CYCLES = SYNC_STAGES + 2;
+  localparam int unsigned QUIET_CYCLES = 1100;
   localparam int unsigned RECORD_BUDGET = 32;
 
   // Clock and reset
