@@ -24,9 +24,8 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
    * - ``tb_top.first_switch_head_window seed=3``
      - On port 4, a 563-byte class 5 express frame popped about 5,080 ns
        before the first boundary, which the length check fits, waits 702 ns
-       for a
-       preemptable fragment on the wire and ends 290 ns into the class 6
-       window at slot 0. See the weakness on express frames behind a
+       for a preemptable fragment on the wire and ends 290 ns into the class
+       6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
    * - ``tb_ptp_top.ptp_mac_reset_alone``,
        ``tb_ptp_small.ptp_mac_reset_alone``
@@ -98,8 +97,8 @@ Weaknesses
        ``tb_top.switch_step_backward_boundary`` on seed 14 before its draw
        range left that case out.
        ``tb_top.switch_step_back_after_boundary_cycle`` now covers it and
-       passes on seeds 1 to 4 (``make regress``) on the RTL of commit
-       26bf610.
+       passes on seeds 1 to 4 (``make regress``) on the RTL of commits
+       26bf610 and 59e498f.
    * - Classes that a port does not schedule, at a switch that schedules one
        of them
      - They share one time until close, so all of them stop at the boundary

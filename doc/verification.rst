@@ -92,7 +92,9 @@ stream and are sent in the window of stream 1. The other top-level tests were
 not run with it. On the RTL of commit e4433de, from before the close time extension
 needed the same stream on both sides of the boundary, the check fails
 ``switch_wrap_same_class`` and ``switch_wrap_closed_class`` on the frame of
-stream 0 in the window of stream 1.
+stream 0 in the window of stream 1. The same 44 runs were repeated on the RTL
+of commit 59e498f, which gives no class an extension at the first switch, with
+the same result.
 
 The filter monitor checks every response against the model's active filter
 table and placement records. A request accepted before the switch cycle whose
@@ -263,6 +265,10 @@ boundary, so that a stream frame at slot 0 is not queued behind them. In the
 first test the stream's frame of new slot 0 must start in its window. In the
 second no stream frame can reach the first list's slot 0, because the filter
 passes none before the first switch, so the test checks the queued frames only.
+On the RTL of commit 59e498f, ``make regress SEEDS=4`` of these two tests and
+``switch_step_back_after_boundary_cycle`` passed 11 of the 12 runs. Seed 3 of
+``first_switch_head_window`` fails, because an express frame waits behind a
+preemptable fragment (see the known issues).
 
 Seeds
 -----
