@@ -565,9 +565,9 @@ of 1.875 ns is ±4,026,532 units of 2^-32 ns, and a 100 ppm error moves the
 time by 3.1 ns per 31.25 µs sample. The findings G1 to G5 were fixed in the
 plan before the specification was written. ``tb_ptp_top`` tests run at the
 gPTP top level against the reference model. Every test below passes on the
-RTL on main (``make test ONLY=ptp``) but ``ptp_mac_reset_alone``, which
-shows that the fix of G1 does not cover a report that comes after the quiet
-window.
+RTL on main (``make test ONLY=ptp``). ``ptp_mac_reset_alone`` showed that
+the first fix of G1 did not cover a report that comes after a short quiet
+window, so the window was made longer than the latest report.
 
 .. list-table::
    :header-rows: 1
@@ -589,11 +589,11 @@ window.
        synchronizer depth after it and after the core reset, count changes
        are ignored, waiting captures and reports are flushed, and the core
        reloads its copy of the count. The MAC's numbering restarts with its
-       count.
-     - ``tb_ptp_top.ptp_mac_reset_alone`` (fails: a report of frame 1 that
-       comes after the quiet window of a reset at count 1 pairs with the new
-       frame 1, see ``doc/known_issues.rst``),
-       ``tb_ptp_top.ptp_reset_midtraffic`` (passes)
+       count. The quiet window lasts 1,100 cycles, longer than the 2 µs by
+       which a report can follow its SFD, so the report of a frame before the
+       reset never waits for a capture after it.
+     - ``tb_ptp_top.ptp_mac_reset_alone``,
+       ``tb_ptp_top.ptp_reset_midtraffic``
    * - G2
      - A 50 µs master jump with Syncs every 31.25 µs and Follow_Up written
        1.3 intervals late: sample n stepped the clock, sample n + 1 used a

@@ -27,16 +27,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-   * - ``tb_ptp_top.ptp_mac_reset_alone``,
-       ``tb_ptp_small.ptp_mac_reset_alone``
-     - The specification's pairing rule. A MAC domain reset at count 1 with
-       the report of frame 1 still in flight leaves the copy reloaded to 0.
-       The report comes after the quiet window, waits (d = 1) and pairs with
-       the capture of the first frame after the reset, so its record carries
-       the time of another frame (on seed 1, source 0's record of sequenceId
-       0 lies 119 ns after its own SFD). The model, written to the
-       specification, agrees with the RTL in every record and counter, and
-       the testbench's own-SFD check fails the test.
 
 Not built yet
 -------------

@@ -4,7 +4,7 @@ module sag_ptp_event_sync
   import sag_ptp_pkg::*;
 #(
     parameter int unsigned SYNC_STAGES  = SYNC_STAGES_DEFAULT,
-    parameter int unsigned QUIET_CYCLES = SYNC_STAGES + 2
+    parameter int unsigned QUIET_CYCLES = QUIET_CYCLES_DEFAULT
 ) (
     // MAC domain
     input logic i_mac_clk,

@@ -11,6 +11,7 @@ package sag_ptp_pkg;
   localparam int unsigned SYNC_SLOTS_MAX = 8;
   localparam int unsigned SYNC_STAGES_DEFAULT = 2;
   localparam int unsigned CAPTURE_SLOTS = 4;
+  localparam int unsigned QUIET_CYCLES_DEFAULT = 1100;
 
   // Time fields
   localparam int unsigned SEC_W = 48;
