@@ -567,6 +567,11 @@ module sag_port_exec
   end
 
   // Form the close times of the next cycle
+  function automatic logic [15:0] pick(input logic select, input logic [15:0] when_set,
+                                       input logic [15:0] when_clear);
+    return ({16{select}} & when_set) | ({16{!select}} & when_clear);
+  endfunction
+
   logic [15:0] close_sched_run;
   logic [15:0] close_other_run;
 
@@ -579,6 +584,10 @@ module sag_port_exec
     logic [15:0] sched_current_capped;
     logic [15:0] other_next_capped;
     logic [15:0] other_current_capped;
+    logic [15:0] sched_starting;
+    logic [15:0] sched_running;
+    logic [15:0] other_starting;
+    logic [15:0] other_running;
 
     // Count each offset set from the next entry start, zero where the group is closed
     sched_next = offsets_sched_r.closed_next ? 16'd0 :
@@ -599,13 +608,16 @@ module sag_port_exec
         close16(to_start_r, offsets_other_r.close_current_capped);
 
     // Take the set of the entry that runs in the next cycle, capped once a switch is decided
-    if (entry_starts) begin
-      close_sched_run = i_next_decided ? sched_next_capped : sched_next;
-      close_other_run = i_next_decided ? other_next_capped : other_next;
-    end else begin
-      close_sched_run = i_next_decided ? sched_current_capped : sched_current;
-      close_other_run = i_next_decided ? other_current_capped : other_current;
-    end
+    //
+    // Select with AND and OR rather than a multiplexer, because synthesis otherwise moves the
+    // late entry start and decision ahead of the adders to share them, which left this path
+    // 330 ps short with ideal clocks.
+    sched_starting = pick(i_next_decided, sched_next_capped, sched_next);
+    sched_running = pick(i_next_decided, sched_current_capped, sched_current);
+    other_starting = pick(i_next_decided, other_next_capped, other_next);
+    other_running = pick(i_next_decided, other_current_capped, other_current);
+    close_sched_run = pick(entry_starts, sched_starting, sched_running);
+    close_other_run = pick(entry_starts, other_starting, other_running);
   end
 
   always_ff @(posedge i_clk) begin
