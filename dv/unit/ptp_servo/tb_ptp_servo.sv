@@ -10,8 +10,9 @@ module tb_ptp_servo;
   import sag_ptp_ref_pkg::NOMINAL_RESET;
 
   localparam int unsigned CLOCK_PERIOD = 1876;
-  localparam int unsigned SLOTS = SYNC_SLOTS_DEFAULT;
-  localparam longint WATCHDOG = 2_000_000;
+  localparam int unsigned WIDE_SLOTS = SYNC_SLOTS_DEFAULT;
+  localparam int unsigned NARROW_SLOTS = 2;
+  localparam longint WATCHDOG = 8_000_000;
   localparam longint LAG = longint'(SERVO_LAG);
   localparam longint Q16 = 64'sd65536;
   localparam longint NS = 64'sd1_000_000_000;
@@ -49,23 +50,50 @@ module tb_ptp_servo;
   logic signed [ADJ_W-1:0]   adjust_in_force;
   logic                      time_valid;
 
-  // Outputs
-  logic                      step_valid;
-  ptp_step_t                 step;
-  logic                      adjust_valid;
-  logic signed [ADJ_W-1:0]   adjust;
-  logic                      invalidate;
-  logic                      busy;
-  logic                      locked;
-  logic                      holdover;
-  logic [DROP_COUNT_W-1:0]   miss_count;
-  logic [DROP_COUNT_W-1:0]   stale_count;
-  logic signed [LAST_OFFSET_W-1:0] last_offset;
-  ptp_servo_event_t          events;
+  // Outputs of the instance under test
+  logic                             step_valid;
+  ptp_step_t                        step;
+  logic                             adjust_valid;
+  logic signed [ADJ_W-1:0]          adjust;
+  logic                             invalidate;
+  logic                             busy;
+  logic                             locked;
+  logic                             holdover;
+  logic [DROP_COUNT_W-1:0]          miss_count;
+  logic [DROP_COUNT_W-1:0]          stale_count;
+  logic signed [LAST_OFFSET_W-1:0]  last_offset;
+  ptp_servo_event_t                 events;
+
+  // Outputs at SYNC_SLOTS 4 and 2
+  logic                             wide_step_valid;
+  ptp_step_t                        wide_step;
+  logic                             wide_adjust_valid;
+  logic signed [ADJ_W-1:0]          wide_adjust;
+  logic                             wide_invalidate;
+  logic                             wide_busy;
+  logic                             wide_locked;
+  logic                             wide_holdover;
+  logic [DROP_COUNT_W-1:0]          wide_miss_count;
+  logic [DROP_COUNT_W-1:0]          wide_stale_count;
+  logic signed [LAST_OFFSET_W-1:0]  wide_last_offset;
+  ptp_servo_event_t                 wide_events;
+  logic                             narrow_step_valid;
+  ptp_step_t                        narrow_step;
+  logic                             narrow_adjust_valid;
+  logic signed [ADJ_W-1:0]          narrow_adjust;
+  logic                             narrow_invalidate;
+  logic                             narrow_busy;
+  logic                             narrow_locked;
+  logic                             narrow_holdover;
+  logic [DROP_COUNT_W-1:0]          narrow_miss_count;
+  logic [DROP_COUNT_W-1:0]          narrow_stale_count;
+  logic signed [LAST_OFFSET_W-1:0]  narrow_last_offset;
+  ptp_servo_event_t                 narrow_events;
+  bit                               narrow;
 
   sag_ptp_servo #(
-      .SYNC_SLOTS(SLOTS)
-  ) dut (
+      .SYNC_SLOTS(WIDE_SLOTS)
+  ) u_wide (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_enable         (enable),
@@ -79,19 +107,63 @@ module tb_ptp_servo;
       .i_clamp          (clamp),
       .i_adjust_in_force(adjust_in_force),
       .i_time_valid     (time_valid),
-      .o_step_valid     (step_valid),
-      .o_step           (step),
-      .o_adjust_valid   (adjust_valid),
-      .o_adjust         (adjust),
-      .o_invalidate     (invalidate),
-      .o_busy           (busy),
-      .o_locked         (locked),
-      .o_holdover       (holdover),
-      .o_miss_count     (miss_count),
-      .o_stale_count    (stale_count),
-      .o_last_offset    (last_offset),
-      .o_event          (events)
+      .o_step_valid     (wide_step_valid),
+      .o_step           (wide_step),
+      .o_adjust_valid   (wide_adjust_valid),
+      .o_adjust         (wide_adjust),
+      .o_invalidate     (wide_invalidate),
+      .o_busy           (wide_busy),
+      .o_locked         (wide_locked),
+      .o_holdover       (wide_holdover),
+      .o_miss_count     (wide_miss_count),
+      .o_stale_count    (wide_stale_count),
+      .o_last_offset    (wide_last_offset),
+      .o_event          (wide_events)
   );
+
+  sag_ptp_servo #(
+      .SYNC_SLOTS(NARROW_SLOTS)
+  ) u_narrow (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_enable         (enable),
+      .i_cfg            (cfg),
+      .i_slave_write    (slave_write),
+      .i_sample_valid   (sample_valid),
+      .i_sample         (sample),
+      .i_grant_valid    (grant_valid),
+      .i_grant          (grant),
+      .i_step_count     (step_count),
+      .i_clamp          (clamp),
+      .i_adjust_in_force(adjust_in_force),
+      .i_time_valid     (time_valid),
+      .o_step_valid     (narrow_step_valid),
+      .o_step           (narrow_step),
+      .o_adjust_valid   (narrow_adjust_valid),
+      .o_adjust         (narrow_adjust),
+      .o_invalidate     (narrow_invalidate),
+      .o_busy           (narrow_busy),
+      .o_locked         (narrow_locked),
+      .o_holdover       (narrow_holdover),
+      .o_miss_count     (narrow_miss_count),
+      .o_stale_count    (narrow_stale_count),
+      .o_last_offset    (narrow_last_offset),
+      .o_event          (narrow_events)
+  );
+
+  // Check the instance that the test names, while the other runs on the same inputs
+  assign step_valid = narrow ? narrow_step_valid : wide_step_valid;
+  assign step = narrow ? narrow_step : wide_step;
+  assign adjust_valid = narrow ? narrow_adjust_valid : wide_adjust_valid;
+  assign adjust = narrow ? narrow_adjust : wide_adjust;
+  assign invalidate = narrow ? narrow_invalidate : wide_invalidate;
+  assign busy = narrow ? narrow_busy : wide_busy;
+  assign locked = narrow ? narrow_locked : wide_locked;
+  assign holdover = narrow ? narrow_holdover : wide_holdover;
+  assign miss_count = narrow ? narrow_miss_count : wide_miss_count;
+  assign stale_count = narrow ? narrow_stale_count : wide_stale_count;
+  assign last_offset = narrow ? narrow_last_offset : wide_last_offset;
+  assign events = narrow ? narrow_events : wide_events;
 
   // Models: the clock stands in for the real one and takes the expected servo outputs
   ref_clock m_clock;
@@ -99,6 +171,7 @@ module tb_ptp_servo;
 
   // Run state
   string         test;
+  string         base_test;
   int unsigned   seed;
   int unsigned   rng;
   longint        cycle;
@@ -108,6 +181,8 @@ module tb_ptp_servo;
   bit            enable_prev;
   int unsigned   missing;
   int unsigned   show_faults;
+  int unsigned   slots;
+  bit            quiet;
   logic [191:0]  noise;
 
   // Sample in flight, with the lock settings of its start cycle
@@ -296,7 +371,7 @@ module tb_ptp_servo;
         if (!m_clock.valid) note("step with the time invalid");
         else if (m_servo.first_sample) note("first sample step");
       end
-      $display("[%0d] sample seq %0d starts: %s, offset %0d ns, step %s%0d.%09d, adjust %0d",
+      if (!quiet) $display("[%0d] sample seq %0d starts: %s, offset %0d ns, step %s%0d.%09d, adjust %0d",
                k, sample.seq_id, kind_text(pending), pending.offset_floor,
                pending.negative ? "-" : "+", pending.step_sec, pending.step_ns,
                pending.adjustment);
@@ -752,7 +827,7 @@ module tb_ptp_servo;
     c = reset_cfg();
     c.step_threshold = 24'hFF_FFFF;
     bring_up(c);
-    rounds = 48;
+    rounds = 160;
     for (int unsigned n = 0; n < rounds; n++) begin
       case (draw_index("offset case", 7))
         0, 1: raw_sample(16'(n));
@@ -783,7 +858,7 @@ module tb_ptp_servo;
     c.step_threshold = 24'd1000;
     bring_up(c);
     sync_sample(64'sd5 * Q16, 16'd1);
-    for (int unsigned n = 0; n < 40; n++) begin
+    for (int unsigned n = 0; n < 80; n++) begin
       c = cfg;
       case (draw_index("gain case", 6))
         0: begin
@@ -849,24 +924,24 @@ module tb_ptp_servo;
     settle();
 
     // Fill the table and hit every slot, oldest first
-    for (int unsigned n = 0; n < SLOTS; n++) offer(sync_record(base + 16'(n), 48'd100, 30'(n * 1000)));
-    idle(SLOTS + 1);
-    for (int unsigned n = 0; n < SLOTS; n++)
+    for (int unsigned n = 0; n < slots; n++) offer(sync_record(base + 16'(n), 48'd100, 30'(n * 1000)));
+    idle(slots + 1);
+    for (int unsigned n = 0; n < slots; n++)
       write_sample(sample_for(draw_signed("offset", -64'sd50 * Q16, 64'sd50 * Q16), 48'd100,
                               30'(n * 1000), 0, 0, base + 16'(n)));
 
     // Replace the oldest, which then misses
-    offer(sync_record(base + 16'(SLOTS), 48'd101, 30'd5));
+    offer(sync_record(base + 16'(slots), 48'd101, 30'd5));
     idle(2);
     write_sample(sample_for(0, 48'd100, 30'd0, 0, 0, base));
-    write_sample(sample_for(64'sd7 * Q16, 48'd101, 30'd5, 0, 0, base + 16'(SLOTS)));
+    write_sample(sample_for(64'sd7 * Q16, 48'd101, 30'd5, 0, 0, base + 16'(slots)));
 
     // Overwrite a sequenceId in place, twice back to back
     offer(sync_record(base + 16'd2, 48'd102, 30'd10));
     offer(sync_record(base + 16'd2, 48'd102, 30'd20));
     idle(3);
     write_sample(sample_for(-64'sd3 * Q16, 48'd102, 30'd20, 0, 0, base + 16'd2));
-    write_sample(sample_for(64'sd1 * Q16, 48'd101, 30'd5, 0, 0, base + 16'(SLOTS)));
+    write_sample(sample_for(64'sd1 * Q16, 48'd101, 30'd5, 0, 0, base + 16'(slots)));
 
     // Offer records that the table must ignore
     for (int unsigned variant = 0; variant < 6; variant++) begin
@@ -1090,6 +1165,26 @@ module tb_ptp_servo;
     require("adjust write", 4);
   endtask
 
+  // Saturate both drop counters
+  task automatic test_drop_saturation();
+    ptp_record_t g;
+    bring_up(reset_cfg());
+    g = sync_record(16'd2, 48'd1, 30'd1);
+    g.step_count = g.step_count + 8'd1;
+    offer(g);
+    idle(2);
+    quiet = 1;
+    $display("[%0d] 65,540 samples that miss, then 65,540 that are stale, printed every 8,192", cycle);
+    for (int unsigned n = 0; n < 2 * 65_540; n++) begin
+      if (n % 8192 == 0) $display("[%0d] drop sample %0d", cycle, n);
+      write_sample(sample_for(0, 48'd1, 30'd1, 0, 0, (n < 65_540) ? 16'd1 : 16'd2));
+    end
+    quiet = 0;
+    wait_result();
+    require("result miss", 65_540);
+    require("result stale", 65_540);
+  endtask
+
   // Drawn sequences of every kind of input
   task automatic test_random();
     ptp_servo_cfg_t c;
@@ -1103,7 +1198,7 @@ module tb_ptp_servo;
     c.holdover_timeout = 24'(draw("holdover timeout", 1, 3));
     c.holdover_limit = 24'(draw("holdover limit", 1, 3));
     bring_up(c);
-    operations = 160;
+    operations = 400;
     seq = 16'(draw("first sequenceId", 0, 16'hFFFF));
     for (int unsigned n = 0; n < operations; n++) begin
       seq++;
@@ -1227,11 +1322,20 @@ module tb_ptp_servo;
     if (!$value$plusargs("TEST=%s", test)) test = "servo_offsets";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SHOW_FAULTS=%d", show_faults)) show_faults = 12;
+    narrow = 0;
+    quiet = 0;
+    base_test = test;
+    if (test.len() > 7 && test.substr(test.len() - 7, test.len() - 1) == "_slots2") begin
+      narrow = 1;
+      base_test = test.substr(0, test.len() - 8);
+    end
     rng = seed ^ 32'h5A17_C3E5;
     if (rng == 0) rng = 1;
-    $display("tb_ptp_servo: test %s seed %0d", test, seed);
+    $display("tb_ptp_servo: test %s seed %0d, SYNC_SLOTS %0d", test, seed,
+             narrow ? NARROW_SLOTS : WIDE_SLOTS);
     m_clock = new();
-    m_servo = new(SLOTS);
+    slots = narrow ? NARROW_SLOTS : WIDE_SLOTS;
+    m_servo = new(slots);
     cycle = 0;
     faults = 0;
     missing = 0;
@@ -1247,13 +1351,14 @@ module tb_ptp_servo;
     grant = '0;
     @(negedge clk);
 
-    case (test)
+    case (base_test)
       "servo_offsets": test_offsets();
       "servo_saturation": test_saturation();
       "servo_table": test_table();
       "servo_lock_holdover": test_lock_holdover();
       "servo_enable": test_enable();
       "servo_random": test_random();
+      "servo_drop_saturation": test_drop_saturation();
       default: begin
         $display("RESULT FAIL unknown test %s", test);
         $finish;
