@@ -1010,3 +1010,59 @@ The entry latency is read from ``STATUS.REC_COUNT`` every other cycle while no
 record is popped, holding the k-th record into the FIFO against the k-th
 record that the model made, because the order between sources is the
 arbiter's.
+
+The servo also has a unit testbench, ``dv/unit/ptp_servo/tb_ptp_servo.sv``.
+It drives ``sag_ptp_servo`` as the registers, the record store and the clock
+would. The model's clock stands in for the real one and takes the expected
+steps, adjustments and invalidations, so the step count, limit, adjustment in
+force and time valid follow them. Every output is compared in every cycle
+with the model's servo: the step or adjustment of each result cycle X + 40,
+``o_invalidate``, ``o_busy``, ``o_locked``, ``o_holdover``, the drop counters,
+``o_last_offset`` and every event pulse. Two instances, at 4 and 2 Sync
+slots, take the same inputs, and a test with the suffix ``_slots2`` checks the
+smaller one. The sample and record inputs carry random bits outside their
+valid cycles, and gains and thresholds change while samples run. The model
+applies the lock rule with the threshold and count of the result cycle, so the
+testbench gives it those of the sample's start cycle, as the specification
+requires. Busy after a sample abandoned by servo off and the sign of a step
+of zero are not specified and not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``servo_offsets``
+     - 160 samples with drawn origins, corrections, delays and Sync times, at
+       the range limits and across second and 2^48 s boundaries, with the step
+       threshold met exactly and missed by 2^-16 ns
+   * - ``servo_saturation``
+     - gains at shifts 0 and 47, offsets 2^-16 ns below the step threshold,
+       the integral and the adjustment at ±L, and limits of 0, 2,147,484 and
+       34,359,743 changed during samples
+   * - ``servo_table``, ``servo_table_slots2``
+     - replacement of the oldest slot, overwrite of a sequenceId, records of
+       another port, direction, messageType or domain, ``SLAVE`` writes,
+       stale and missing Syncs, and records taken in the start cycle and the
+       cycle before
+   * - ``servo_lock_holdover``
+     - lock after ``LOCK_COUNT`` samples, lost by a large sample, a step and
+       holdover, holdover and the invalid pulse at their exact cycles, the
+       step after the time went invalid, a timeout or limit reached in the
+       cycle before a result, a timeout written below the elapsed time, and
+       the timer stopped while the servo is off
+   * - ``servo_enable``
+     - the integral loaded from the adjustment in force, the first sample's
+       step, servo off in the result cycle (applied) and a cycle earlier
+       (abandoned), and servo off while locked and in holdover
+   * - ``servo_drop_saturation``
+     - 65,540 missing and 65,540 stale samples, with both counters held at
+       65,535
+   * - ``servo_random``
+     - 400 drawn operations of every kind, core resets included, every draw
+       printed, on seeds 1 to 3 and seed 1 of ``servo_random_slots2``
+
+You run them with ``make test ONLY=tb_ptp_servo``. The longest,
+``servo_drop_saturation``, runs for 8 s. On the RTL on main every test fails
+and is marked ``known``, for the causes listed in ``doc/known_issues.rst``.
+The testbench also builds and runs in Verilator with coverage.
