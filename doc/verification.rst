@@ -967,9 +967,7 @@ slots, with a smoke set of six tests. Closed-loop tests use Syncs every
        writes drawn from the seed, every draw printed, on seeds 1 to 3
 
 You run the tests with ``make test ONLY=ptp``. On the RTL on main every test
-passes at both sizes but ``ptp_mac_reset_alone``, which is marked ``known``
-and listed in ``doc/known_issues.rst``. The longest, ``ptp_servo_lock``, runs
-for 15 s. The testbench also builds and runs in Verilator, which
+passes at both sizes. The longest, ``ptp_servo_jump``, runs for 12 s. The testbench also builds and runs in Verilator, which
 ``make coverage`` uses.
 
 .. list-table:: Figures measured by ``make test ONLY=ptp`` on seed 1
@@ -981,7 +979,7 @@ for 15 s. The testbench also builds and runs in Verilator, which
      - Test
    * - timestamp error after ``COMP`` (6 ns), skew up to 200 ps
      - ±1 core cycle (±1.875 ns)
-     - -1.143 to 1.577 ns over 488 records
+     - -1.201 to 1.645 ns over 488 records
      - ``ptp_timestamps_all_ports``
    * - record entry after the later of report and capture, every source at
        line rate
@@ -994,7 +992,7 @@ for 15 s. The testbench also builds and runs in Verilator, which
      - ``ptp_servo_lock``
    * - offset against the grandmaster over 16 samples after lock
      - ±20 ns
-     - within 1.79 ns
+     - within 0.93 ns
      - ``ptp_servo_lock``
    * - lock after a 50 µs jump at Follow_Up lags of 0.5, 1.3 and 2.5
        intervals
