@@ -38,58 +38,58 @@ module tb_ptp_servo;
   always #(CLOCK_PERIOD / 2) clk = !clk;
 
   // Inputs as the registers, the record store and the clock give them
-  logic                      enable;
-  ptp_servo_cfg_t            cfg;
-  logic                      slave_write;
-  logic                      sample_valid;
-  ptp_sample_t               sample;
-  logic                      grant_valid;
-  ptp_record_t               grant;
-  logic [STEP_COUNT_W-1:0]   step_count;
-  logic [31:0]               clamp;
-  logic signed [ADJ_W-1:0]   adjust_in_force;
-  logic                      time_valid;
+  logic                                 enable;
+  ptp_servo_cfg_t                       cfg;
+  logic                                 slave_write;
+  logic                                 sample_valid;
+  ptp_sample_t                          sample;
+  logic                                 grant_valid;
+  ptp_record_t                          grant;
+  logic             [ STEP_COUNT_W-1:0] step_count;
+  logic             [             31:0] clamp;
+  logic signed      [        ADJ_W-1:0] adjust_in_force;
+  logic                                 time_valid;
 
   // Outputs of the instance under test
-  logic                             step_valid;
-  ptp_step_t                        step;
-  logic                             adjust_valid;
-  logic signed [ADJ_W-1:0]          adjust;
-  logic                             invalidate;
-  logic                             busy;
-  logic                             locked;
-  logic                             holdover;
-  logic [DROP_COUNT_W-1:0]          miss_count;
-  logic [DROP_COUNT_W-1:0]          stale_count;
-  logic signed [LAST_OFFSET_W-1:0]  last_offset;
-  ptp_servo_event_t                 events;
+  logic                                 step_valid;
+  ptp_step_t                            step;
+  logic                                 adjust_valid;
+  logic signed      [        ADJ_W-1:0] adjust;
+  logic                                 invalidate;
+  logic                                 busy;
+  logic                                 locked;
+  logic                                 holdover;
+  logic             [ DROP_COUNT_W-1:0] miss_count;
+  logic             [ DROP_COUNT_W-1:0] stale_count;
+  logic signed      [LAST_OFFSET_W-1:0] last_offset;
+  ptp_servo_event_t                     events;
 
   // Outputs at SYNC_SLOTS 4 and 2
-  logic                             wide_step_valid;
-  ptp_step_t                        wide_step;
-  logic                             wide_adjust_valid;
-  logic signed [ADJ_W-1:0]          wide_adjust;
-  logic                             wide_invalidate;
-  logic                             wide_busy;
-  logic                             wide_locked;
-  logic                             wide_holdover;
-  logic [DROP_COUNT_W-1:0]          wide_miss_count;
-  logic [DROP_COUNT_W-1:0]          wide_stale_count;
-  logic signed [LAST_OFFSET_W-1:0]  wide_last_offset;
-  ptp_servo_event_t                 wide_events;
-  logic                             narrow_step_valid;
-  ptp_step_t                        narrow_step;
-  logic                             narrow_adjust_valid;
-  logic signed [ADJ_W-1:0]          narrow_adjust;
-  logic                             narrow_invalidate;
-  logic                             narrow_busy;
-  logic                             narrow_locked;
-  logic                             narrow_holdover;
-  logic [DROP_COUNT_W-1:0]          narrow_miss_count;
-  logic [DROP_COUNT_W-1:0]          narrow_stale_count;
-  logic signed [LAST_OFFSET_W-1:0]  narrow_last_offset;
-  ptp_servo_event_t                 narrow_events;
-  bit                               narrow;
+  logic                                 wide_step_valid;
+  ptp_step_t                            wide_step;
+  logic                                 wide_adjust_valid;
+  logic signed      [        ADJ_W-1:0] wide_adjust;
+  logic                                 wide_invalidate;
+  logic                                 wide_busy;
+  logic                                 wide_locked;
+  logic                                 wide_holdover;
+  logic             [ DROP_COUNT_W-1:0] wide_miss_count;
+  logic             [ DROP_COUNT_W-1:0] wide_stale_count;
+  logic signed      [LAST_OFFSET_W-1:0] wide_last_offset;
+  ptp_servo_event_t                     wide_events;
+  logic                                 narrow_step_valid;
+  ptp_step_t                            narrow_step;
+  logic                                 narrow_adjust_valid;
+  logic signed      [        ADJ_W-1:0] narrow_adjust;
+  logic                                 narrow_invalidate;
+  logic                                 narrow_busy;
+  logic                                 narrow_locked;
+  logic                                 narrow_holdover;
+  logic             [ DROP_COUNT_W-1:0] narrow_miss_count;
+  logic             [ DROP_COUNT_W-1:0] narrow_stale_count;
+  logic signed      [LAST_OFFSET_W-1:0] narrow_last_offset;
+  ptp_servo_event_t                     narrow_events;
+  bit                                   narrow;
 
   sag_ptp_servo #(
       .SYNC_SLOTS(WIDE_SLOTS)
@@ -166,41 +166,42 @@ module tb_ptp_servo;
   assign events = narrow ? narrow_events : wide_events;
 
   // Models: the clock stands in for the real one and takes the expected servo outputs
-  ref_clock m_clock;
-  ref_servo m_servo;
+  ref_clock                           m_clock;
+  ref_servo                           m_servo;
 
   // Run state
-  string         test;
-  string         base_test;
-  int unsigned   seed;
-  int unsigned   rng;
-  longint        cycle;
-  int unsigned   faults;
-  ptp_record_t   grant_queue[$];
-  view_t         shown;
-  bit            enable_prev;
-  int unsigned   missing;
-  int unsigned   show_faults;
-  int unsigned   slots;
-  bit            quiet;
-  logic [191:0]  noise;
+  string                              test;
+  string                              base_test;
+  int unsigned                        seed;
+  int unsigned                        rng;
+  longint                             cycle;
+  int unsigned                        faults;
+  longint                             checked;
+  ptp_record_t                        grant_queue          [$];
+  view_t                              shown;
+  bit                                 enable_prev;
+  int unsigned                        missing;
+  int unsigned                        show_faults;
+  int unsigned                        slots;
+  bit                                 quiet;
+  logic        [               191:0] noise;
 
   // Sample in flight, with the lock settings of its start cycle
-  result_t       pending;
-  bit            live;
-  longint        last_start;
-  longint        abandon_cycle;
-  logic [LOCK_THRESHOLD_W-1:0] start_lock_threshold;
-  logic [LOCK_COUNT_W-1:0]     start_lock_count;
-  result_t       last_result;
-  bit            have_result;
+  result_t                            pending;
+  bit                                 live;
+  longint                             last_start;
+  longint                             abandon_cycle;
+  logic        [LOCK_THRESHOLD_W-1:0] start_lock_threshold;
+  logic        [    LOCK_COUNT_W-1:0] start_lock_count;
+  result_t                            last_result;
+  bit                                 have_result;
 
   // Spacing of the clock inputs as the registers enforce it
-  longint        last_command;
-  longint        last_nominal;
+  longint                             last_command;
+  longint                             last_nominal;
 
   // Tallies of what the run reached
-  int unsigned   hits[string];
+  int unsigned                        hits                 [string];
 
   // Count a scenario
   function automatic void note(string name);
@@ -237,7 +238,7 @@ module tb_ptp_servo;
     longint unsigned value;
     longint unsigned span;
     value = {next_random(), next_random()};
-    span = hi - lo + 1;
+    span  = hi - lo + 1;
     if (span != 0) value = lo + value % span;
     $display("[%0d] draw %s %0d", cycle, what, value);
     return value;
@@ -320,8 +321,8 @@ module tb_ptp_servo;
     i = 0;
     while (i < queue.size()) begin
       if (queue[i] <= k) begin
-        if (queue[i] < k) $display("tb_ptp_servo: cycle %0d: model event of cycle %0d left over",
-                                   k, queue[i]);
+        if (queue[i] < k)
+          $display("tb_ptp_servo: cycle %0d: model event of cycle %0d left over", k, queue[i]);
         queue.delete(i);
         found = 1;
       end else begin
@@ -371,10 +372,20 @@ module tb_ptp_servo;
         if (!m_clock.valid) note("step with the time invalid");
         else if (m_servo.first_sample) note("first sample step");
       end
-      if (!quiet) $display("[%0d] sample seq %0d starts: %s, offset %0d ns, step %s%0d.%09d, adjust %0d",
-               k, sample.seq_id, kind_text(pending), pending.offset_floor,
-               pending.negative ? "-" : "+", pending.step_sec, pending.step_ns,
-               pending.adjustment);
+      if (!quiet)
+        $display(
+            "[%0d] sample seq %0d starts: %s, offset %0d ns, step %s%0d.%09d, adjust %0d",
+            k,
+            sample.seq_id,
+            kind_text(
+                pending
+            ),
+            pending.offset_floor,
+            pending.negative ? "-" : "+",
+            pending.step_sec,
+            pending.step_ns,
+            pending.adjustment
+        );
     end
 
     // Apply a result. The lock rule uses the threshold and count of the start cycle, because
@@ -441,23 +452,38 @@ module tb_ptp_servo;
     bit want_busy;
     bit busy_free;
     logic [5:0] got;
-    busy_free = 0;
-    want_step = has_r && r.kind == ref_servo::RESULT_STEP;
+    checked++;
+    busy_free   = 0;
+    want_step   = has_r && r.kind == ref_servo::RESULT_STEP;
     want_adjust = has_r && r.kind == ref_servo::RESULT_ADJUST;
-    want_busy = last_start >= 0 && k >= last_start + 1 && k <= last_start + LAG;
+    want_busy   = last_start >= 0 && k >= last_start + 1 && k <= last_start + LAG;
 
     // The specification gives busy for every sample and does not say whether an abandoned one
     // keeps it, so busy is not checked from the cycle after the abandon to the start plus LAG.
     if (abandon_cycle > last_start && k > abandon_cycle && k <= last_start + LAG) busy_free = 1;
-    got = {events.step, events.lock_gained, events.lock_lost, events.holdover, events.invalid,
-           events.drop};
+    got = {
+      events.step,
+      events.lock_gained,
+      events.lock_lost,
+      events.holdover,
+      events.invalid,
+      events.drop
+    };
 
     // The sign of a step of zero is not defined, so either is taken
-    if (step_valid !== want_step) fault($sformatf("o_step_valid %b, expected %b", step_valid, want_step));
+    if (step_valid !== want_step)
+      fault($sformatf("o_step_valid %b, expected %b", step_valid, want_step));
     else if (want_step && ((step.negative !== r.negative && (r.step_sec != 0 || r.step_ns != 0)) ||
                            step.sec !== r.step_sec || step.ns !== r.step_ns))
-      fault($sformatf("step %s%0d.%09d, expected %s%0d.%09d", step.negative ? "-" : "+", step.sec,
-                      step.ns, r.negative ? "-" : "+", r.step_sec, r.step_ns));
+      fault($sformatf(
+            "step %s%0d.%09d, expected %s%0d.%09d",
+            step.negative ? "-" : "+",
+            step.sec,
+            step.ns,
+            r.negative ? "-" : "+",
+            r.step_sec,
+            r.step_ns
+            ));
     if (adjust_valid !== want_adjust)
       fault($sformatf("o_adjust_valid %b, expected %b", adjust_valid, want_adjust));
     else if (want_adjust && adjust !== 32'(r.adjustment))
@@ -465,8 +491,10 @@ module tb_ptp_servo;
     if (invalidate !== expected[1])
       fault($sformatf("o_invalidate %b, expected %b", invalidate, expected[1]));
     if (got !== expected)
-      fault($sformatf("events step,gained,lost,holdover,invalid,drop %b, expected %b", got, expected));
-    if (!busy_free && busy !== want_busy) fault($sformatf("o_busy %b, expected %b", busy, want_busy));
+      fault($sformatf("events step,gained,lost,holdover,invalid,drop %b, expected %b", got, expected
+            ));
+    if (!busy_free && busy !== want_busy)
+      fault($sformatf("o_busy %b, expected %b", busy, want_busy));
     if (locked !== shown.locked) fault($sformatf("o_locked %b, expected %b", locked, shown.locked));
     if (holdover !== shown.holdover)
       fault($sformatf("o_holdover %b, expected %b", holdover, shown.holdover));
@@ -561,8 +589,9 @@ module tb_ptp_servo;
     cycle++;
     slave_write = 1'b0;
     sample_valid = 1'b0;
-    noise = {next_random(), next_random(), next_random(), next_random(), next_random(),
-             next_random()};
+    noise = {
+      next_random(), next_random(), next_random(), next_random(), next_random(), next_random()
+    };
     sample = noise[191-:$bits(ptp_sample_t)];
   endtask
 
@@ -683,8 +712,7 @@ module tb_ptp_servo;
 
   // Wait until no set or step waits in the clock, so a Sync taken now is not stale
   task automatic settle();
-    while (m_clock.events.size() != 0 || (live && pending.kind ==
-           ref_servo::RESULT_STEP))
+    while (m_clock.events.size() != 0 || (live && pending.kind == ref_servo::RESULT_STEP))
       run_cycle();
   endtask
 
@@ -704,9 +732,9 @@ module tb_ptp_servo;
     logic [127:0] origin;
     delay = delay - ((target + corr + delay) & 64'hFFFF);
     if (delay < 0) delay += Q16;
-    whole = (target + corr + delay) >>> 16;
-    span = 128'(1) << 48;
-    span = span * 128'(NS);
+    whole  = (target + corr + delay) >>> 16;
+    span   = 128'(1) << 48;
+    span   = span * 128'(NS);
     origin = total_ns(s2, n2) + span;
     if (whole >= 0) origin = (origin - 128'(whole)) % span;
     else origin = (origin + 128'(-whole)) % span;
@@ -720,7 +748,9 @@ module tb_ptp_servo;
 
   // Correction and delay in 2^-16 ns, often at their limits
   function automatic longint draw_corr();
-    case (draw_index("correction kind", 5))
+    case (draw_index(
+        "correction kind", 5
+    ))
       0: return 0;
       1: return CORR_MAX * Q16 + 64'sd65535;
       2: return -CORR_MAX * Q16;
@@ -730,7 +760,9 @@ module tb_ptp_servo;
   endfunction
 
   function automatic longint draw_delay();
-    case (draw_index("delay kind", 4))
+    case (draw_index(
+        "delay kind", 4
+    ))
       0: return 0;
       1: return (NS - 1) * Q16 + 64'sd65535;
       2: return longint'(draw("delay", 0, (NS - 1) * Q16 + 64'sd65535));
@@ -739,7 +771,9 @@ module tb_ptp_servo;
   endfunction
 
   function automatic logic [47:0] draw_sec();
-    case (draw_index("seconds kind", 4))
+    case (draw_index(
+        "seconds kind", 4
+    ))
       0: return '0;
       1: return SEC_TOP;
       2: return 48'(draw("seconds", 0, 64'hFFFF_FFFF_FFFF));
@@ -748,7 +782,9 @@ module tb_ptp_servo;
   endfunction
 
   function automatic logic [29:0] draw_ns();
-    case (draw_index("ns kind", 4))
+    case (draw_index(
+        "ns kind", 4
+    ))
       0: return '0;
       1: return 30'(NS - 1);
       2: return 30'(draw("ns near a second", NS - 200, NS - 1));
@@ -798,8 +834,8 @@ module tb_ptp_servo;
     idle(2);
     write_slave(value.slave_port, value.slave_domain);
     write_cfg(value);
-    write_clock_command(2'd1, 48'(draw("start seconds", 0, 64'hFFFF_FFFF_FFFF)),
-                        30'(draw("start ns", 0, NS - 1)));
+    write_clock_command(2'd1, 48'(draw("start seconds", 0, 64'hFFFF_FFFF_FFFF)), 30'(draw(
+                        "start ns", 0, NS - 1)));
     settle();
     write_ctrl(1);
   endtask
@@ -811,7 +847,9 @@ module tb_ptp_servo;
   endfunction
 
   function automatic longint draw_pi_target();
-    case (draw_index("PI target kind", 4))
+    case (draw_index(
+        "PI target kind", 4
+    ))
       0: return draw_signed("PI offset", -(threshold_q16() - 1), threshold_q16() - 1);
       1: return draw_signed("small PI offset", -64'sd1_048_576, 64'sd1_048_576);
       2: return (draw_index("sign", 2) == 0) ? threshold_q16() - 1 : -(threshold_q16() - 1);
@@ -829,11 +867,14 @@ module tb_ptp_servo;
     bring_up(c);
     rounds = 160;
     for (int unsigned n = 0; n < rounds; n++) begin
-      case (draw_index("offset case", 7))
+      case (draw_index(
+          "offset case", 7
+      ))
         0, 1: raw_sample(16'(n));
         2, 3: sync_sample(draw_pi_target(), 16'(n));
         4: sync_sample((draw_index("sign", 2) == 0) ? threshold_q16() : -threshold_q16(), 16'(n));
-        5: sync_sample(draw_signed("second crossing offset", -64'sd1_000_000, 64'sd1_000_000), 16'(n));
+        5:
+        sync_sample(draw_signed("second crossing offset", -64'sd1_000_000, 64'sd1_000_000), 16'(n));
         default: begin
           c = cfg;
           c.step_threshold = 24'(draw("step threshold", 1, 24'hFF_FFFF));
@@ -860,28 +901,30 @@ module tb_ptp_servo;
     sync_sample(64'sd5 * Q16, 16'd1);
     for (int unsigned n = 0; n < 80; n++) begin
       c = cfg;
-      case (draw_index("gain case", 6))
+      case (draw_index(
+          "gain case", 6
+      ))
         0: begin
-          c.kp_mant = 16'hFFFF;
+          c.kp_mant  = 16'hFFFF;
           c.kp_shift = 6'd0;
-          c.ki_mant = 16'hFFFF;
+          c.ki_mant  = 16'hFFFF;
           c.ki_shift = 6'd0;
         end
         1: begin
-          c.kp_mant = 16'hFFFF;
+          c.kp_mant  = 16'hFFFF;
           c.kp_shift = 6'd47;
-          c.ki_mant = 16'hFFFF;
+          c.ki_mant  = 16'hFFFF;
           c.ki_shift = 6'd47;
         end
         2: begin
-          c.kp_mant = 16'(draw("kp", 0, 16'hFFFF));
+          c.kp_mant  = 16'(draw("kp", 0, 16'hFFFF));
           c.kp_shift = 6'(draw("kp shift", 0, 47));
-          c.ki_mant = 16'(draw("ki", 0, 16'hFFFF));
+          c.ki_mant  = 16'(draw("ki", 0, 16'hFFFF));
           c.ki_shift = 6'(draw("ki shift", 0, 47));
         end
         3: begin
-          c.kp_mant = 16'd0;
-          c.ki_mant = 16'hFFFF;
+          c.kp_mant  = 16'd0;
+          c.ki_mant  = 16'hFFFF;
           c.ki_shift = 6'(draw("ki shift", 0, 20));
         end
         4: c.step_threshold = (draw_index("threshold", 2) == 0) ? 24'hFF_FFFF : 24'd1;
@@ -889,7 +932,9 @@ module tb_ptp_servo;
       endcase
       if (c != cfg) write_cfg(c);
       if (n % 8 == 4) write_nominal(nominals[draw_index("nominal", 4)]);
-      case (draw_index("saturation offset", 5))
+      case (draw_index(
+          "saturation offset", 5
+      ))
         0: sync_sample(threshold_q16() - 1, 16'(n + 2));
         1: sync_sample(-(threshold_q16() - 1), 16'(n + 2));
         2: sync_sample(draw_signed("tiny offset", -64'sd2, 64'sd2), 16'(n + 2));
@@ -924,11 +969,20 @@ module tb_ptp_servo;
     settle();
 
     // Fill the table and hit every slot, oldest first
-    for (int unsigned n = 0; n < slots; n++) offer(sync_record(base + 16'(n), 48'd100, 30'(n * 1000)));
+    for (int unsigned n = 0; n < slots; n++)
+      offer(sync_record(base + 16'(n), 48'd100, 30'(n * 1000)));
     idle(slots + 1);
     for (int unsigned n = 0; n < slots; n++)
-      write_sample(sample_for(draw_signed("offset", -64'sd50 * Q16, 64'sd50 * Q16), 48'd100,
-                              30'(n * 1000), 0, 0, base + 16'(n)));
+      write_sample(sample_for(
+                   draw_signed(
+                       "offset", -64'sd50 * Q16, 64'sd50 * Q16
+                   ),
+                   48'd100,
+                   30'(n * 1000),
+                   0,
+                   0,
+                   base + 16'(n)
+                   ));
 
     // Replace the oldest, which then misses
     offer(sync_record(base + 16'(slots), 48'd101, 30'd5));
@@ -1013,7 +1067,8 @@ module tb_ptp_servo;
     end
     idle(18);
     for (int unsigned n = 0; n < 6; n++)
-      write_sample(sample_for(0, 48'd109, 30'(draw("burst ns", 0, 15)), 0, 0, base + 16'd700 + 16'(n)));
+      write_sample(sample_for(
+                   0, 48'd109, 30'(draw("burst ns", 0, 15)), 0, 0, base + 16'd700 + 16'(n)));
 
     // Offer a record in the cycle of a SLAVE write, which is written after the clear
     offer(sync_record(base + 16'd800, 48'd110, 30'd2));
@@ -1043,7 +1098,8 @@ module tb_ptp_servo;
 
     // Lock, then lose it by a step
     for (int unsigned n = 0; n < cfg.lock_count; n++)
-      sync_sample(draw_signed("locking offset", -64'sd16 * Q16 + 1, 64'sd16 * Q16 - 1), 16'(30 + n));
+      sync_sample(draw_signed("locking offset", -64'sd16 * Q16 + 1, 64'sd16 * Q16 - 1),
+                  16'(30 + n));
     sync_sample(-64'sd20_000 * Q16, 16'd40);
 
     // Lock again with the threshold lowered during the last sample
@@ -1174,7 +1230,8 @@ module tb_ptp_servo;
     offer(g);
     idle(2);
     quiet = 1;
-    $display("[%0d] 65,540 samples that miss, then 65,540 that are stale, printed every 8,192", cycle);
+    $display("[%0d] 65,540 samples that miss, then 65,540 that are stale, printed every 8,192",
+             cycle);
     for (int unsigned n = 0; n < 2 * 65_540; n++) begin
       if (n % 8192 == 0) $display("[%0d] drop sample %0d", cycle, n);
       write_sample(sample_for(0, 48'd1, 30'd1, 0, 0, (n < 65_540) ? 16'd1 : 16'd2));
@@ -1202,7 +1259,9 @@ module tb_ptp_servo;
     seq = 16'(draw("first sequenceId", 0, 16'hFFFF));
     for (int unsigned n = 0; n < operations; n++) begin
       seq++;
-      case (draw_index("operation", 20))
+      case (draw_index(
+          "operation", 20
+      ))
         0, 1, 2, 3: begin
           if (!enable) write_ctrl(1);
           sync_sample(draw_signed("offset", -64'sd30 * Q16, 64'sd30 * Q16), seq);
@@ -1222,11 +1281,23 @@ module tb_ptp_servo;
         end
         8: begin
           // Offer foreign and repeated records
-          repeat (draw("records", 1, 6)) begin
+          repeat (draw(
+              "records", 1, 6
+          )) begin
             ptp_record_t g;
-            g = sync_record(seq - 16'(draw("sequenceId back", 0, 4)), 48'(draw("seconds", 0, 3)),
-                            30'(draw("ns", 0, NS - 1)));
-            case (draw_index("record kind", 6))
+            g = sync_record(
+                seq - 16'(draw(
+                    "sequenceId back", 0, 4
+                )),
+                48'(draw(
+                    "seconds", 0, 3
+                )),
+                30'(draw(
+                    "ns", 0, NS - 1))
+            );
+            case (draw_index(
+                "record kind", 6
+            ))
               0: g.port = 3'(draw("port", 0, 7));
               1: g.tx = 1'b1;
               2: g.msg_type = 4'(draw("messageType", 0, 15));
@@ -1239,13 +1310,15 @@ module tb_ptp_servo;
         end
         9, 10: begin
           c = cfg;
-          case (draw_index("register", 7))
+          case (draw_index(
+              "register", 7
+          ))
             0: begin
-              c.kp_mant = 16'(draw("kp", 0, 16'hFFFF));
+              c.kp_mant  = 16'(draw("kp", 0, 16'hFFFF));
               c.kp_shift = 6'(draw("kp shift", 0, 47));
             end
             1: begin
-              c.ki_mant = 16'(draw("ki", 0, 16'hFFFF));
+              c.ki_mant  = 16'(draw("ki", 0, 16'hFFFF));
               c.ki_shift = 6'(draw("ki shift", 0, 47));
             end
             2: c.step_threshold = 24'(draw("step threshold", 1, 20_000));
@@ -1256,10 +1329,12 @@ module tb_ptp_servo;
           endcase
           write_cfg(c);
         end
-        11: write_slave(3'(draw("slave port", 0, 7)), (draw_index("same domain", 2) == 0) ?
-                        cfg.slave_domain : 8'(draw("slave domain", 0, 255)));
-        12: write_clock_command(2'(draw("clock opcode", 1, 3)), 48'(draw("clock seconds", 0, 3)),
-                                30'(draw("clock ns", 0, NS - 1)));
+        11:
+        write_slave(3'(draw("slave port", 0, 7)), (draw_index("same domain", 2
+                    ) == 0) ? cfg.slave_domain : 8'(draw("slave domain", 0, 255)));
+        12:
+        write_clock_command(2'(draw("clock opcode", 1, 3)), 48'(draw("clock seconds", 0, 3)),
+                            30'(draw("clock ns", 0, NS - 1)));
         13: begin
           nominal = 36'(draw("nominal", 1, 36'hF_FFFF_FFFF));
           if (draw_index("nominal near reset", 2) == 0)
@@ -1281,7 +1356,8 @@ module tb_ptp_servo;
             write_ctrl(0);
           end
         end
-        18: if (draw_index("core reset", 6) == 0) begin
+        18:
+        if (draw_index("core reset", 6) == 0) begin
           core_reset(3);
           c = reset_cfg();
           c.slave_port = 3'(draw("slave port", 0, 7));
@@ -1338,6 +1414,7 @@ module tb_ptp_servo;
     m_servo = new(slots);
     cycle = 0;
     faults = 0;
+    checked = 0;
     missing = 0;
     live = 0;
     last_start = -1000;
@@ -1367,7 +1444,7 @@ module tb_ptp_servo;
     idle(4);
 
     foreach (hits[name]) $display("tb_ptp_servo: %s: %0d", name, hits[name]);
-    $display("tb_ptp_servo: %0d cycles checked, %0d faults", cycle, faults);
+    $display("tb_ptp_servo: %0d of %0d cycles checked, %0d faults", checked, cycle, faults);
     if (faults != 0) $display("RESULT FAIL %s: %0d faults", test, faults);
     else if (missing != 0) $display("RESULT FAIL %s: %0d scenarios not reached", test, missing);
     else $display("RESULT PASS %s", test);
