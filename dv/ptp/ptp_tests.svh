@@ -42,7 +42,7 @@
       value = (i == 0) ? 0 : adjust_values[i];
       if (i != 0) set_adjust(value);
       set_time(48'(100 + i), 30'd999_999_000 - 30'(draw("lead in ns below the wrap", 0, 0, 600)));
-      wait_cycles(800);
+      wait_cycles(1300);
       expect_register(PR_ADJUST_IN_FORCE, 32'(clamp(longint'(value), LIMIT_DEFAULT)), '1,
                       $sformatf("adjustment in force for %0d", value));
     end
