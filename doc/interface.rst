@@ -2294,7 +2294,7 @@ Name               Value                  Meaning
                                           and its limit
 ``SERVO_LAG``      40                     cycles from a sample's start at the
                                           servo to its result
-``REPORT_WAIT``    256                    cycles a report waits for its capture
+``REPORT_WAIT``    264                    cycles a report waits for its capture
 ``CAPTURE_SLOTS``  4                      captures that can wait per source
 ``CLAMP_FACTOR``   2,147,484              500 ppm in units of 2^-32, rounded up
 =================  =====================  =====================================
@@ -2748,8 +2748,10 @@ For a report with event number e and copy c, let d = (e - c) mod 16:
 
 A waiting report pairs with a capture numbered e in the cycle that makes it. A
 capture with another number made while it waits is a capture without report,
-counted. If no capture comes by the end of cycle R + 256 (R being the
-acceptance cycle), the report is dropped and counted. Ready is high again in
+counted. If no capture comes by the end of cycle R + 264 (R being the
+acceptance cycle), the report is dropped and counted. The wait covers a
+report given 256 cycles before its SFD and the 3 to 5 cycles from the SFD to
+the capture. Ready is high again in
 the cycle after the report pairs or is dropped.
 
 A pair of a report with ``is_event`` 1 makes one record. A pair of any other
