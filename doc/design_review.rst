@@ -621,11 +621,12 @@ window, so the window was made longer than the latest report.
        report comes at least 368 ns after its SFD, so a budget of 32 cycles
        from capture to record failed on every received message.
      - medium
-     - A report whose event number is ahead of the copy waits up to 256
-       cycles for its capture, and the budget is 32 cycles from the later of
-       the report and its capture.
-     - ``tb_ptp_top.ptp_report_timing`` (passes from 470 ns before the SFD
-       on; a report 480 ns before its SFD is dropped, see known issues),
+     - A report whose event number is ahead of the copy waits up to 264
+       cycles for its capture, which covers a report 256 cycles before its
+       SFD, and the budget is 32 cycles from the later of the report and its
+       capture.
+     - ``tb_ptp_top.ptp_report_timing`` (passes, no record lost from 480 ns
+       before the SFD to 2 µs after it),
        ``tb_ptp_top.ptp_timestamps_all_ports`` (passes)
    * - G5
      - With the grandmaster gone for 2 s and a holdover limit of 1 s the

@@ -250,12 +250,6 @@ gPTP core
      - The row tests of the gPTP units do not pass on the RTL yet, and a test
        that fails unchanged can kill nothing. The units are listed in
        ``dv/mutants/pending.txt``, and each leaves it when its own tests pass.
-   * - Reports more than 256 cycles before their capture
-     - A transmit report given 256 cycles (480 ns) before its SFD waits
-       until cycle R + 256 and is dropped, because the capture comes 3 to 5
-       cycles after the SFD. Every record of the 480 ns step of
-       ``tb_ptp_top.ptp_report_timing`` is lost, and the test holds only the
-       steps from 470 ns before the SFD on to no loss.
    * - Timestamp error with a slow first synchronizer flop
      - The capture lies 3 to 5 cycles after the MAC edge, and the record
        holds whole nanoseconds, so the error after ``COMP`` stays within one

@@ -38,7 +38,7 @@ package sag_ptp_pkg;
   localparam logic [MSG_TYPE_W-1:0] MSG_PDELAY_RESP = 4'd3;
 
   // Pairing, compensation and counters
-  localparam int unsigned REPORT_WAIT = 256;
+  localparam int unsigned REPORT_WAIT = 264;
   localparam int unsigned COMP_W = 16;
   localparam int unsigned MISS_COUNT_W = 16;
   localparam int unsigned OVERFLOW_COUNT_W = 32;

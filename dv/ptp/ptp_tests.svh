@@ -220,7 +220,7 @@
       note($sformatf("source %0d: %0d records, %0d reports without capture, %0d captures without report",
                      s, m_src[s].records_made, m_src[s].report_miss, m_src[s].capture_miss));
 
-    // No record lost where the report comes at most 256 cycles before its capture
+    // No record lost where the report comes at most 256 cycles before its SFD
     foreach (delays_ns[d]) begin
       int unsigned lost;
       lost = 0;
@@ -231,7 +231,7 @@
             lost++;
       note($sformatf("report %0d ns from the SFD: %0d event messages without a record", delays_ns[d],
                      lost));
-      if (lost != 0 && delays_ns[d] >= -470)
+      if (lost != 0)
         fail($sformatf("report %0d ns from the SFD: %0d records lost", delays_ns[d], lost));
     end
     expect_all_read("report timing");

@@ -11,7 +11,7 @@ package sag_ptp_ref_pkg;
   localparam int CLOCK_LAG = 8;
   localparam int NOMINAL_LAG = 48;
   localparam int SERVO_LAG = 40;
-  localparam int REPORT_WAIT = 256;
+  localparam int REPORT_WAIT = 264;
   localparam int CAPTURE_SLOTS = 4;
   localparam longint CLAMP_FACTOR = 64'd2_147_484;
   localparam logic [35:0] NOMINAL_RESET = 36'h1_E000_0000;
