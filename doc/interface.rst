@@ -2509,13 +2509,15 @@ Signal              Width                Meaning
      - high from cycle X + 1 to X + ``SERVO_LAG`` after a sample in cycle X
    * - ``o_locked``, ``o_holdover``
      - 1 each
-     - ``STATUS.LOCKED`` and ``STATUS.HOLDOVER``
+     - ``STATUS.LOCKED`` and ``STATUS.HOLDOVER``, showing a sample's result
+       from cycle X + ``SERVO_LAG`` + 1
    * - ``o_miss_count``, ``o_stale_count``
      - 16 each
-     - samples without a Sync time, samples with a stale one
+     - samples without a Sync time, samples with a stale one, counted from
+       cycle X + ``SERVO_LAG`` + 1
    * - ``o_last_offset``
      - 32, signed
-     - ``LAST_OFFSET``
+     - ``LAST_OFFSET``, from cycle X + ``SERVO_LAG`` + 1
    * - ``o_event``
      - ``ptp_servo_event_t``
      - one-cycle pulses ``step``, ``lock_gained``, ``lock_lost``,
@@ -2832,7 +2834,9 @@ which the store takes it. A valid slot with the same sequenceId is
 overwritten. Otherwise the slot at the write pointer is written
 and the pointer advances by one modulo ``SYNC_SLOTS``, so the oldest Sync is
 replaced. A slot is valid from its first write until the core reset or an
-accepted ``SLAVE`` write, which clear every slot and the pointer.
+accepted ``SLAVE`` write, which clear every slot and the pointer. A record
+taken in cycle S + 1 of a ``SLAVE`` write is cleared with the table and is
+not kept.
 
 Servo
 -----
@@ -2938,7 +2942,8 @@ Setting ``SERVO_EN`` loads the integral from the clock's adjustment in force
 (``o_adjust_in_force`` in cycle S + 1, which includes every earlier ``ADJUST``
 write), so the frequency does not move. Clearing it in setup cycle S abandons a
 sample in progress (no result, no count), clears lock, holdover and the run
-count (``o_locked`` and ``o_holdover`` low from cycle S + 2), and keeps the
+count (``o_locked`` and ``o_holdover`` low from cycle S + 2, with the
+``lock_lost`` pulse of a locked servo in cycle S + 2), and keeps the
 adjustment in the clock. While the servo is on, ``ADJUST`` writes are
 refused with ``SERVO_ON``. Software sets and steps are allowed with the servo
 on, and a servo step still in progress is applied after them.
