@@ -461,21 +461,29 @@ Coverage
 --------
 
 ``make coverage`` builds every testbench in Verilator with line and branch
-coverage, runs the listed tests and reports the figures of the RTL files
-against the 90 % target. No RTL line or branch is excluded. One generated
+coverage and runs the listed tests. It reports two figures, each against the
+90 % target, and fails when either misses it: the RTL of ``sag_top`` (the
+files of ``rtl/sag.f``) and the FRER unit's own RTL (the files of
+``rtl/sag_frer.f`` that ``sag_top`` does not use, the ``sag_frer_*`` files).
+No RTL line or branch is excluded. The tests left out of the coverage runs
+are listed beside the figures with their reasons. One generated
 make file builds the testbenches and runs their tests, ``JOBS`` at a time,
 so the runs of a small testbench start while the top level still compiles.
-The generated C++ is compiled at -O0 and the Verilator library at -O2,
-which runs the tests about 15 % faster for under a minute of compile per
-testbench. At -O1 the top-level testbench compiled for more than 45
-CPU-minutes without finishing, against 6 at -O0, which is more than the
-faster runs could save.
+
+A testbench whose coverage runs in ``dv/tests/durations.txt`` add up to more
+than 600 s is compiled at -O2, today the top-level testbench alone. The
+files that hold its long initial blocks stay at -O0, because they hold the
+test bodies, which run once, and gcc takes minutes over each of them at -O2
+(``dv/coverage_build.sh``). Every other testbench is compiled at -O0, and the
+Verilator library always at -O2. Built this way, ``tb_top.stream_64`` ran in
+50 CPU-seconds against 185 at -O0, and the build with its translation took
+14.1 CPU-minutes against 5.4 at -O0.
 
 Top-level tests that run far longer in the coverage build than they add to
 the figure are left out. A test is left out when its coverage run takes more
 than four CPU-minutes and the remaining tests reach all but at most one of
 its lines and branches and every covergroup bin it hits. Each is listed in
-``dv/tests/coverage_skip.txt`` with its measured run time as the reason, and
+``dv/tests/coverage_skip.txt`` with its run time at -O0 as the reason, and
 a row without a reason fails the run. Four newer switch tests, of 4 to 8.4 ms of
 simulated time, are left out on their simulator times, because their
 coverage runs were not measured, and so is the 2-port testbench, whose own
@@ -492,10 +500,10 @@ Functional coverage
 The top-level testbench holds the covergroups of ``dv/tb/tb_coverage.svh``.
 They are sampled from the reference model after every commit it computes,
 from the switch monitor and from the time source, and they run in the
-simulator as well as in Verilator. ``make coverage`` reads their bins from
-the merged coverage database, prints the bins hit of each covergroup and
-coverpoint, and lists every empty bin. It fails when the database holds no
-covergroup bin.
+simulator as well as in Verilator. ``make coverage`` merges the runs of
+each testbench on its own, and for every testbench that holds covergroups it
+prints the bins hit of each covergroup and coverpoint and lists every empty
+bin. It fails when no testbench holds a covergroup bin.
 
 .. list-table::
    :header-rows: 1
