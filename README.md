@@ -17,10 +17,13 @@ boundary after any time step, restart or `BASE_NS` write, the hold lead before
 a switch comes from the new list's final hold run alone, a frame accepted
 in the decided stretch is answered from the new schedule or dropped, and a
 frame of the old list no longer runs past the boundary into a window that the
-new list gives to another stream. Beside it
-stands the first companion block of the requirements, the FRER unit
-`sag_frer_top` (below). Every figure under measured results names the make
-target that measured it. What is not met or not done is in
+new list gives to another stream. A class that only the new list schedules,
+and every class at the first switch after reset, gets no close time
+extension past the boundary, so no frame runs into a window at slot 0 of the
+new list. Beside it stand the first two companion blocks of the requirements,
+the FRER unit `sag_frer_top` at release 1.0 and the gPTP core `sag_ptp_top`
+(below). Every figure under measured results names the make target that
+measured it. What is not met or not done is in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
@@ -80,7 +83,7 @@ The register header for software is [sw/sag_tas_regs.h](sw/sag_tas_regs.h).
 ## FRER unit
 
 `sag_frer_top` is the 802.1CB frame replication and elimination unit of the
-same switch, after IEEE 802.1CB-2017, clause 7.4, and is used alone. The
+same switch, at release 1.0, after IEEE 802.1CB-2017, clause 7.4, and is used alone. The
 parser sends one request per frame on its port's channel, with the stream
 handle, the R-TAG's sequence number if there is one, and a tag. The unit
 answers on the same channel, in request order, with pass or drop, the
@@ -123,27 +126,91 @@ requester recognises answers lost to a reset.
 - Software commands (write configuration, reset generation, reset recovery,
   clear counters, read) that are atomic with respect to frames.
 - A sweep that visits every stream once per tick.
+- A read-only `SIZES` register that gives `PORTS`, `STREAMS` and
+  `HISTORY_MAX`.
 - One read-modify-write pipeline with a stream interlock and no bypass. Its
   order rules were model-checked in Murphi (`make model`) before its RTL was
   written, which changed the arbiter to hold the turn of a source that waits
   for its stream.
 
-The FRER part of [doc/interface.rst](doc/interface.rst) specifies the unit,
-the register header is [sw/sag_frer_regs.h](sw/sag_frer_regs.h), the file list
-is `rtl/sag_frer.f`, and the models are in [model/](model/README.rst).
+Its stream interlock, per-channel answer order, arbiter wait bound and sweep
+are proved at 2 ports and 16 streams (`make formal`), and the same properties
+are checked in every FRER test. The FRER part of
+[doc/interface.rst](doc/interface.rst) specifies the unit, the register header
+is [sw/sag_frer_regs.h](sw/sag_frer_regs.h), the file list is
+`rtl/sag_frer.f`, and the models are in [model/](model/README.rst).
+
+## gPTP core
+
+`sag_ptp_top` is the local PTP clock of the switch, with time-stamping of
+gPTP event messages on its eight ports and a hardware servo, after IEEE
+802.1AS-2020 for a time-aware bridge in two-step mode. It is used alone. Its
+time output has the form of the time inputs of `sag_top` (48-bit seconds,
+nanoseconds, valid), so the two can be connected directly. The protocol stays
+in software, which writes the Follow_Up words of every Sync and reads the
+timestamp records.
+
+```
+  SFD pulses, 16 MAC clocks        APB4
+        |                            |
+  +-----v--------+           +-------v----------+
+  | Gray event   |           | registers: clock |
+  | counts and   |           | writes, samples, |
+  | reset flags  |           | record port      |
+  +-----+--------+           +--+-----+-----+---+
+        | synchronizers         |     |     | samples
+  +-----v--------+  time  +-----v---+ | +---v--------------+
+  | capture,     |<-------| clock   |<--| servo: Sync table|
+  | pairing with |        | s, ns,  |   | offset, step, PI,|
+  | reports x 16 |        | fraction|   | lock, holdover   |
+  +-----+--------+        +----+----+   +---^--------------+
+        | records              |            | Sync times
+  +-----v----------------------+------------+--+
+  | record store: round robin, 64-record FIFO  |--> REC0 to REC3
+  +--------------------------------------------+
+                               |
+                               v  o_ptp_sec, o_ptp_ns, o_ptp_valid, o_pps
+```
+
+- A clock of 48-bit seconds, nanoseconds and a 32-bit fraction of a
+  nanosecond, advanced every cycle by a nominal increment and an adjustment
+  clamped to 500 ppm of it, exact in every cycle, with sets and steps from
+  software or the servo that lose no increment, a step count and a pulse per
+  second.
+- Per port and direction, a Gray-coded SFD count in the MAC's own clock
+  domain that crosses through the project's synchronizer wrapper with a
+  reset flag beside it, so a reset of one MAC domain alone gives no false
+  event and pairs no time with another frame.
+- Captures paired with the parser's frame reports by event number, a report
+  that comes before its capture waiting up to 264 cycles, compensation per
+  port and direction, and counters of reports without capture and captures
+  without report.
+- One FIFO of 64 records in a one-port RAM, filled round robin from the 16
+  sources and read in four words with a pop, with an overflow count and an
+  interrupt.
+- A servo that takes the Follow_Up words from software, finds the Sync's
+  receive time by sequenceId, steps the clock above a threshold, on the first
+  sample and after the time went invalid, and otherwise runs a PI loop with
+  a clamped integral. A Sync captured before the last step is counted and
+  ignored. Lock, holdover and time valid follow the samples.
+
+The gPTP part of [doc/interface.rst](doc/interface.rst) specifies the core,
+the register header is [sw/sag_ptp_regs.h](sw/sag_ptp_regs.h) and the file
+list is `rtl/sag_ptp.f`. Its coverage, proofs and layout are not done yet
+(see [doc/known_issues.rst](doc/known_issues.rst)).
 
 ## Layout
 
 | Folder | Content |
 |---|---|
-| rtl/ | RTL, file lists `sag.f` and `sag_frer.f`, packages `sag_pkg.sv` and `sag_frer_pkg.sv` |
-| dv/ | testbenches (`tb/` and `top_small/` for `sag_top`, `frer/` and `frer_small/` for the FRER unit), reference models, unit testbenches, RAM macro models |
+| rtl/ | RTL, file lists `sag.f`, `sag_frer.f` and `sag_ptp.f`, packages `sag_pkg.sv`, `sag_frer_pkg.sv` and `sag_ptp_pkg.sv` |
+| dv/ | testbenches (`tb/` and `top_small/` for `sag_top`, `frer/` and `frer_small/` for the FRER unit, `ptp/` and `ptp_small/` for the gPTP core), reference models, unit testbenches, RAM macro models |
 | model/ | Murphi models of the FRER unit's operations and pipeline |
 | doc/ | specification, verification guide, design review and known issues |
 | formal/ | reduced-size proofs |
 | syn/ | synthesis constraints, input-to-output path report |
 | pnr/ | layout settings, constraints and report script |
-| sw/ | register header |
+| sw/ | register headers |
 | tools/ | everything that names the flow's tools (see tools/README.rst) |
 
 ## Running
@@ -183,8 +250,11 @@ The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target and the test that measured it. Simulation
-figures are from seed 1. Layout, synthesis and proof figures are from the RTL
-on main.
+figures are from seed 1. Synthesis, input-to-output path and equivalence
+figures of `sag_top` are from the RTL of commit 25540ae. Its layout figures
+are from the RTL of commit bc2c728, before the renames of the close time
+logic and the close time change at a switch, and `make pnr` was not run on
+`sag_top` since. The FRER figures are from its RTL on main.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
@@ -199,10 +269,10 @@ on main.
 | Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate) | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 204,063 cells, 44,830 registers, 72 macros | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 6 ps to spare (layout estimate), worst ideal-clock slack -183.7 ps in a GCL lane through nets that layout buffers | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 205,399 cells, 44,830 registers, 72 macros | `make synth` |
 | Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,299 output bits reached from an input port, every output driven by a flop | `make io-paths` |
-| Synthesized netlist equal to the RTL | proved | proved for the whole block (204,063 cells) in 171 s | `make equiv` |
+| Synthesized netlist equal to the RTL | proved | proved for the whole block (205,399 cells) in 161 s | `make equiv` |
 | Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +117.4 ps, TNS 0 | `make pnr` |
 | Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +3.4 ps at BC, +15.1 ps at WC | `make pnr` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr` |
@@ -236,6 +306,21 @@ on main.
 | Pipeline model (2 channels, 2 streams, command and sweep, full depth) | no error | 1,295,500 states, no error | `make model` |
 | Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
 | FRER mutants killed (rows M33 to M59 and M62 to M64) | 30, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants` |
+
+### gPTP core
+
+| Quantity | Target | Measured | Where |
+|---|---|---|---|
+| Time output against the model | exact in every cycle | 0 mismatches in every cycle of every test, across second wraps at +500, 0 and -500 ppm | `make test`, every `tb_ptp_top` test |
+| Timestamp error after compensation, against the local time at the MAC edge of the SFD | within one core cycle (1.875 ns) | -1.201 to +1.645 ns over 488 records, with up to 200 ps of skew into the synchronizer | `make test`, `tb_ptp_top.ptp_timestamps_all_ports` |
+| Record in the FIFO after the later of report and capture, every port and direction at line rate with 64-byte frames | 32 cycles | 5 cycles | `make test`, `tb_ptp_top.ptp_timestamps_all_ports` |
+| The same with the report from 480 ns before the SFD to 2 us after it | 32 cycles, no record lost | at most 17 cycles, none lost | `make test`, `tb_ptp_top.ptp_report_timing` |
+| Closed loop at the reset gains, 31.25 us Syncs, master 100 ppm off and 500 ns away | locked within 32 samples, then within 20 ns | locked after 9 samples, then within 0.93 ns over 16 samples | `make test`, `tb_ptp_top.ptp_servo_lock` |
+| First adjustment with the local clock 100 ns ahead | negative | -4,026,532 (the 500 ppm limit) | `make test`, `tb_ptp_top.ptp_servo_lock` |
+| Master time jump of 50 us, Follow_Up 0.5, 1.3 and 2.5 intervals late | one step, locked again within 32 samples | one step each, locked again after 9, 11 and 12 samples | `make test`, `tb_ptp_top.ptp_servo_jump` |
+| Samples resumed 200 ns away after the time went invalid in holdover | valid within one sample, locked within 32 | valid after one sample, locked after 9 | `make test`, `tb_ptp_top.ptp_holdover` |
+| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the clock's seconds load | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 95,470 cells, 27,676 registers, 1 macro | `make synth` |
 
 ## Known issues
 
