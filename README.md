@@ -319,7 +319,7 @@ logic and the close time change at a switch, and `make pnr` was not run on
 | First adjustment with the local clock 100 ns ahead | negative | -4,026,532 (the 500 ppm limit) | `make test`, `tb_ptp_top.ptp_servo_lock` |
 | Master time jump of 50 us, Follow_Up 0.5, 1.3 and 2.5 intervals late | one step, locked again within 32 samples | one step each, locked again after 9, 11 and 12 samples | `make test`, `tb_ptp_top.ptp_servo_jump` |
 | Samples resumed 200 ns away after the time went invalid in holdover | valid within one sample, locked within 32 | valid after one sample, locked after 9 | `make test`, `tb_ptp_top.ptp_holdover` |
-| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the clock's seconds load | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the servo's gain multiplier | `make synth` |
 | Cells, registers, RAM macros after synthesis | | 95,470 cells, 27,676 registers, 1 macro | `make synth` |
 
 ## Known issues
