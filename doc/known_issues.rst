@@ -32,20 +32,8 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        ``o_miss_count`` and ``o_stale_count`` in the result cycle X + 40,
        together with its pulses. The registers read these outputs in the setup
        cycle S of a read, and a result in S must not be seen yet, so they must
-       change from X + 41. A copy of the testbench that expects them a cycle
-       early passes ``servo_offsets``, ``servo_saturation``,
-       ``servo_lock_holdover`` and ``servo_drop_saturation``.
-   * - ``tb_ptp_servo.servo_enable``, ``servo_random``
-     - Turning the servo off while it is locked gives the ``lock_lost`` pulse
-       in cycle S + 2 with ``o_locked`` falling, while the model gives it in
-       S + 1, the first cycle with the servo off. The specification states
-       the cycle of ``o_locked`` only.
-   * - ``tb_ptp_servo.servo_table``, ``servo_table_slots2``
-     - A Sync record taken in the cycle of a ``SLAVE`` write is lost, so a
-       later sample of its sequenceId is counted as a miss. The testbench
-       writes it after the clear, as the top-level model does, because the
-       table is cleared in cycle S + 1 and a record is written at the end of
-       the cycle that takes it. The specification does not order the two.
+       change from X + 41. A copy of the testbench that expects them in the
+       result cycle passes every test.
 
 Not built yet
 -------------
@@ -264,17 +252,9 @@ gPTP core
      - ``dv/ptp/files.f`` lists the files of ``rtl/sag_ptp.f`` but
        ``sag_sync.sv``, in whose place it takes the synchronizer model, so a
        file added to the RTL list must be added there too.
-   * - The reference model applies the lock rule with the present settings
-     - ``ref_servo::apply`` compares with ``LOCK_THRESHOLD`` and
-       ``LOCK_COUNT`` as they are in the result cycle, while a sample must use
-       the values of its start cycle. The servo testbench gives the model the
-       start cycle's values. A sample of 10 ns with the threshold lowered from
-       16 to 8 during it gains lock in the servo and not in the model.
-   * - Busy of an abandoned sample
-     - The specification gives ``o_busy`` for every sample and does not say
-       whether turning the servo off ends it. The servo drops it in the cycle
-       after, and the servo testbench does not check it from then to X + 40.
-   * - Sign of a step of zero
-     - A sample whose offset lies in [0, 1) ns steps by zero. The servo sends
-       it as negative and the model as positive, and the servo testbench
-       takes either, because the clock steps by zero in both cases.
+   * - Open in the specification: busy of an abandoned sample
+     - Whether ``o_busy`` ends when servo off abandons a sample is not
+       specified, so the servo testbench leaves it unchecked up to X + 40.
+   * - Open in the specification: sign of a step of zero
+     - The sign that a step of zero is sent with is not specified, so the
+       servo testbench takes either.

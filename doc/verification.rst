@@ -1027,11 +1027,9 @@ with the model's servo: the step or adjustment of each result cycle X + 40,
 ``o_last_offset`` and every event pulse. Two instances, at 4 and 2 Sync
 slots, take the same inputs, and a test with the suffix ``_slots2`` checks the
 smaller one. The sample and record inputs carry random bits outside their
-valid cycles, and gains and thresholds change while samples run. The model
-applies the lock rule with the threshold and count of the result cycle, so the
-testbench gives it those of the sample's start cycle, as the specification
-requires. Busy after a sample abandoned by servo off and the sign of a step
-of zero are not specified and not checked.
+valid cycles, and gains and thresholds change while samples run. Busy after a
+sample abandoned by servo off and the sign of a step of zero are not specified
+and not checked.
 
 .. list-table::
    :header-rows: 1
@@ -1049,8 +1047,8 @@ of zero are not specified and not checked.
    * - ``servo_table``, ``servo_table_slots2``
      - replacement of the oldest slot, overwrite of a sequenceId, records of
        another port, direction, messageType or domain, ``SLAVE`` writes,
-       stale and missing Syncs, and records taken in the start cycle and the
-       cycle before
+       stale and missing Syncs, and records taken in the start cycle, the
+       cycle before and the cycle of a ``SLAVE`` write
    * - ``servo_lock_holdover``
      - lock after ``LOCK_COUNT`` samples, lost by a large sample, a step and
        holdover, holdover and the invalid pulse at their exact cycles, the

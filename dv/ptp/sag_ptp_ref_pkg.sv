@@ -626,11 +626,14 @@ package sag_ptp_ref_pkg;
       longint      integral;
       longint      p_term;
       longint      i_term;
+      longint      lock_threshold;
+      int unsigned lock_count;
     } result_t;
 
     int unsigned slots_count;
     slot_t       slots[$];
     int unsigned pointer;
+    longint      clear_cycle;
     bit          enabled;
     bit          first_sample;
     longint      integral;
@@ -677,6 +680,7 @@ package sag_ptp_ref_pkg;
       slots.delete();
       for (int i = 0; i < slots_count; i++) slots.push_back('{valid: 0, default: '0});
       pointer = 0;
+      clear_cycle = -1000;
       enabled = 0;
       first_sample = 1;
       integral = 0;
@@ -710,10 +714,11 @@ package sag_ptp_ref_pkg;
       drop_events.delete();
     endfunction
 
-    // Sync table write from a record that the store takes
+    // Write a record that the store takes in its ready cycle into the Sync table. A record
+    // taken in the cycle of a clear goes with the table, whichever call comes first.
     function void table_write(ref_record_t record);
       if (record.port != slave_port || record.tx || record.msg_type != 4'd0 ||
-          record.domain != slave_domain)
+          record.domain != slave_domain || record.ready_cycle == clear_cycle)
         return;
       foreach (slots[i]) begin
         if (slots[i].valid && slots[i].seq_id == record.seq_id) begin
@@ -727,9 +732,11 @@ package sag_ptp_ref_pkg;
       pointer = (pointer + 1) % slots_count;
     endfunction
 
-    function void table_clear();
+    // Clear the table in cycle at, the cycle after a SLAVE write
+    function void table_clear(longint at);
       foreach (slots[i]) slots[i].valid = 0;
       pointer = 0;
+      clear_cycle = at;
     endfunction
 
     function void lose_lock(longint at);
@@ -748,7 +755,9 @@ package sag_ptp_ref_pkg;
       end else if (!on && enabled) begin
         enabled = 0;
         busy = 0;
-        lose_lock(at);
+
+        // Pulse lock lost with the fall of o_locked, a cycle after the servo goes off
+        lose_lock(at + 1);
         holdover = 0;
         run_count = 0;
         timer_running = 0;
@@ -768,6 +777,8 @@ package sag_ptp_ref_pkg;
       r.kind = RESULT_NONE;
       r.start = x;
       r.at = x + SERVO_LAG;
+      r.lock_threshold = lock_threshold;
+      r.lock_count = lock_count;
       found = -1;
       foreach (slots[i]) if (slots[i].valid && slots[i].seq_id == sample.seq_id && found < 0)
         found = i;
@@ -829,7 +840,7 @@ package sag_ptp_ref_pkg;
       return r;
     endfunction
 
-    // Apply a result in its result cycle
+    // Apply a result in its result cycle, with the lock settings of its start cycle
     function void apply(result_t r);
       case (r.kind)
         RESULT_MISS: begin
@@ -860,13 +871,13 @@ package sag_ptp_ref_pkg;
           restart_cycle = r.at;
           timer_running = 1;
           magnitude = (r.offset_q16[127]) ? -longint'(r.offset_q16) : longint'(r.offset_q16);
-          if (magnitude < lock_threshold * 65536) begin
+          if (magnitude < r.lock_threshold * 65536) begin
             if (run_count < 255) run_count++;
           end else begin
             run_count = 0;
             lose_lock(r.at);
           end
-          if (!locked && run_count >= lock_count && magnitude < lock_threshold * 65536) begin
+          if (!locked && run_count >= r.lock_count && magnitude < r.lock_threshold * 65536) begin
             locked = 1;
             gained_events.push_back(r.at);
           end

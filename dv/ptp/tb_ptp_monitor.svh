@@ -448,7 +448,7 @@
         PR_SLAVE: begin
           m_servo.slave_port = e.data[2:0];
           m_servo.slave_domain = e.data[15:8];
-          m_servo.table_clear();
+          m_servo.table_clear(k);
         end
         default:
         if (source_register(e.addr, PR_COMP, source)) m_comp[source] = e.data[15:0];

@@ -186,13 +186,11 @@ module tb_ptp_servo;
   bit                                 quiet;
   logic        [               191:0] noise;
 
-  // Sample in flight, with the lock settings of its start cycle
+  // Sample in flight
   result_t                            pending;
   bit                                 live;
   longint                             last_start;
   longint                             abandon_cycle;
-  logic        [LOCK_THRESHOLD_W-1:0] start_lock_threshold;
-  logic        [    LOCK_COUNT_W-1:0] start_lock_count;
   result_t                            last_result;
   bit                                 have_result;
 
@@ -336,8 +334,6 @@ module tb_ptp_servo;
   function automatic void model_cycle(longint k, output result_t result_now, output bit has_now);
     bit turn_off;
     bit result_next;
-    logic [15:0] saved_threshold;
-    int unsigned saved_count;
     has_now = 0;
     result_now = pending;
 
@@ -353,7 +349,7 @@ module tb_ptp_servo;
     m_servo.holdover_limit = longint'(cfg.holdover_limit);
     m_servo.slave_port = uint_t'(cfg.slave_port);
     m_servo.slave_domain = cfg.slave_domain;
-    if (slave_write) m_servo.table_clear();
+    if (slave_write) m_servo.table_clear(k);
 
     // Turn on or off
     turn_off = 0;
@@ -366,8 +362,6 @@ module tb_ptp_servo;
                                 m_clock.limit_in(k));
       live = 1;
       last_start = k;
-      start_lock_threshold = cfg.lock_threshold;
-      start_lock_count = cfg.lock_count;
       if (pending.kind == ref_servo::RESULT_STEP) begin
         if (!m_clock.valid) note("step with the time invalid");
         else if (m_servo.first_sample) note("first sample step");
@@ -388,18 +382,10 @@ module tb_ptp_servo;
         );
     end
 
-    // Apply a result. The lock rule uses the threshold and count of the start cycle, because
-    // the specification (Registers, "A sample uses their values in its start cycle X") says
-    // so, where the model reads the present values.
+    // Apply a result
     if (live && pending.at == k) begin
       live = 0;
-      saved_threshold = m_servo.lock_threshold;
-      saved_count = m_servo.lock_count;
-      m_servo.lock_threshold = longint'(start_lock_threshold);
-      m_servo.lock_count = uint_t'(start_lock_count);
       m_servo.apply(pending);
-      m_servo.lock_threshold = saved_threshold;
-      m_servo.lock_count = saved_count;
       result_now = pending;
       has_now = 1;
       last_result = pending;
@@ -1070,7 +1056,7 @@ module tb_ptp_servo;
       write_sample(sample_for(
                    0, 48'd109, 30'(draw("burst ns", 0, 15)), 0, 0, base + 16'd700 + 16'(n)));
 
-    // Offer a record in the cycle of a SLAVE write, which is written after the clear
+    // Offer a record in the cycle of a SLAVE write, which is cleared with the table
     offer(sync_record(base + 16'd800, 48'd110, 30'd2));
     write_slave(cfg.slave_port, cfg.slave_domain);
     write_sample(sample_for(64'sd2 * Q16, 48'd110, 30'd2, 0, 0, base + 16'd800));
