@@ -205,6 +205,9 @@ module sag_ptp_servo
   logic                                    adjust_valid_r;
   logic signed      [           ADJ_W-1:0] adjust_out_r;
   logic                                    invalidate_r;
+  logic                                    result_cycle_r;
+  logic                                    locked_out_r;
+  logic                                    holdover_out_r;
   logic             [    DROP_COUNT_W-1:0] miss_count_r;
   logic             [    DROP_COUNT_W-1:0] stale_count_r;
   logic signed      [   LAST_OFFSET_W-1:0] last_offset_out_r;
@@ -483,20 +486,24 @@ module sag_ptp_servo
   assign limit_reached  = holdover_r && !stopped_r && (ticks_r >= i_cfg.holdover_limit);
 
   always_ff @(posedge i_clk) begin
+    // Show a result leaving holdover one cycle late
+    holdover_out_r <= holdover_r;
     if (!i_rst_n || !i_enable) begin
-      prescale_r <= '0;
-      ticks_r    <= '0;
-      holdover_r <= 1'b0;
-      stopped_r  <= 1'b0;
+      prescale_r     <= '0;
+      ticks_r        <= '0;
+      holdover_r     <= 1'b0;
+      holdover_out_r <= 1'b0;
+      stopped_r      <= 1'b0;
     end else if (timer_restart) begin
       prescale_r <= '0;
       ticks_r    <= '0;
       holdover_r <= 1'b0;
       stopped_r  <= 1'b0;
     end else if (holdover_enter) begin
-      prescale_r <= '0;
-      ticks_r    <= '0;
-      holdover_r <= 1'b1;
+      prescale_r     <= '0;
+      ticks_r        <= '0;
+      holdover_r     <= 1'b1;
+      holdover_out_r <= 1'b1;
     end else if (limit_reached) begin
       stopped_r <= 1'b1;
     end else if (!stopped_r) begin
@@ -517,15 +524,16 @@ module sag_ptp_servo
     if (!i_rst_n) begin
       fresh_r        <= 1'b1;
       locked_r       <= 1'b0;
+      locked_out_r   <= 1'b0;
       run_r          <= '0;
       integral_r     <= '0;
       step_valid_r   <= 1'b0;
       adjust_valid_r <= 1'b0;
       invalidate_r   <= 1'b0;
-      miss_count_r   <= '0;
-      stale_count_r  <= '0;
       event_r        <= '0;
     end else begin
+      // Show a result's lock one cycle late, but servo off and holdover at once
+      locked_out_r   <= locked_r;
       step_valid_r   <= 1'b0;
       adjust_valid_r <= 1'b0;
       invalidate_r   <= 1'b0;
@@ -533,15 +541,12 @@ module sag_ptp_servo
       if (!i_enable) begin
         fresh_r           <= 1'b1;
         locked_r          <= 1'b0;
+        locked_out_r      <= 1'b0;
         run_r             <= '0;
         event_r.lock_lost <= locked_r;
       end else if (result) begin
-        if (miss_r) begin
-          miss_count_r <= (miss_count_r == DROP_MAX) ? DROP_MAX : miss_count_r + 1'b1;
+        if (miss_r || stale_r) begin
           event_r.drop <= 1'b1;
-        end else if (stale_r) begin
-          stale_count_r <= (stale_count_r == DROP_MAX) ? DROP_MAX : stale_count_r + 1'b1;
-          event_r.drop  <= 1'b1;
         end else if (do_step_r) begin
           fresh_r           <= 1'b0;
           step_valid_r      <= 1'b1;
@@ -568,6 +573,7 @@ module sag_ptp_servo
       end
       if (i_enable && !timer_restart && holdover_enter) begin
         locked_r          <= 1'b0;
+        locked_out_r      <= 1'b0;
         run_r             <= '0;
         event_r.holdover  <= 1'b1;
         event_r.lock_lost <= locked_r;
@@ -585,15 +591,35 @@ module sag_ptp_servo
   // Hold the values of the last result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_out_r        <= '0;
-      adjust_out_r      <= '0;
-      last_offset_out_r <= '0;
+      step_out_r   <= '0;
+      adjust_out_r <= '0;
     end else if (result && !miss_r && !stale_r) begin
-      last_offset_out_r <= last_offset_r;
       if (do_step_r) begin
         step_out_r <= step_r;
       end else begin
         adjust_out_r <= adjust_new_r;
+      end
+    end
+  end
+
+  // Count the drops and take the offset at the end of the result cycle. A
+  // register read set up in the result cycle must still see the old values.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_cycle_r    <= 1'b0;
+      miss_count_r      <= '0;
+      stale_count_r     <= '0;
+      last_offset_out_r <= '0;
+    end else begin
+      result_cycle_r <= result;
+      if (result_cycle_r) begin
+        if (miss_r) begin
+          miss_count_r <= (miss_count_r == DROP_MAX) ? DROP_MAX : miss_count_r + 1'b1;
+        end else if (stale_r) begin
+          stale_count_r <= (stale_count_r == DROP_MAX) ? DROP_MAX : stale_count_r + 1'b1;
+        end else begin
+          last_offset_out_r <= last_offset_r;
+        end
       end
     end
   end
@@ -604,8 +630,8 @@ module sag_ptp_servo
   assign o_adjust       = adjust_out_r;
   assign o_invalidate   = invalidate_r;
   assign o_busy         = busy_r;
-  assign o_locked       = locked_r;
-  assign o_holdover     = holdover_r;
+  assign o_locked       = locked_out_r;
+  assign o_holdover     = holdover_out_r;
   assign o_miss_count   = miss_count_r;
   assign o_stale_count  = stale_count_r;
   assign o_last_offset  = last_offset_out_r;
@@ -652,5 +678,13 @@ module sag_ptp_servo
   // Holdover and lock exclude each other
   a_lock_not_holdover :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(locked_r && holdover_r));
+  a_shown_lock_not_holdover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_locked && o_holdover));
+
+  // The sample's outcome still holds in the result cycle
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_cycle_r |-> $stable(
+      {miss_r, stale_r, last_offset_r}
+  ));
 
 endmodule
