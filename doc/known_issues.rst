@@ -27,13 +27,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-   * - Every test of ``tb_ptp_servo``
-     - The servo changes ``o_last_offset``, ``o_locked``, ``o_holdover``,
-       ``o_miss_count`` and ``o_stale_count`` in the result cycle X + 40,
-       together with its pulses. The registers read these outputs in the setup
-       cycle S of a read, and a result in S must not be seen yet, so they must
-       change from X + 41. A copy of the testbench that expects them in the
-       result cycle passes every test.
 
 Not built yet
 -------------

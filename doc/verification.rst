@@ -1067,6 +1067,7 @@ and not checked.
        printed, on seeds 1 to 3 and seed 1 of ``servo_random_slots2``
 
 You run them with ``make test ONLY=tb_ptp_servo``. The longest,
-``servo_drop_saturation``, runs for 8 s. On the RTL on main every test fails
-and is marked ``known``, for the causes listed in ``doc/known_issues.rst``.
-The testbench also builds and runs in Verilator with coverage.
+``servo_drop_saturation``, runs for 7 s. Every test passes on the RTL on main,
+which shows the lock, holdover, drop counts and last offset from X + 41, and the
+top-level gPTP tests pass with the same model. The testbench also builds and
+runs in Verilator with coverage.
