@@ -179,11 +179,13 @@ Weaknesses
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
    * - Ideal-clock report of ``sag_top``
-     - ``paths.txt`` of ``make synth`` gives -423.4 ps on the change register
-       of GCL lane 0, through nets of fan-out 108 and 121 that synthesis
-       leaves to layout to buffer and that the report times unbuffered. The
-       layout estimate of synthesis meets with 23 ps to spare, and
-       ``make pnr`` with 117.4 ps at WC.
+     - ``paths.txt`` of ``make synth`` on the RTL of commit 25540ae gives
+       -183.7 ps in a GCL lane, through wide nets that synthesis leaves to
+       layout to buffer and that the report times unbuffered (-423.4 ps on
+       the RTL of commit bc2c728). The layout estimate of synthesis meets
+       with 6 ps to spare. ``make pnr`` met with 117.4 ps at WC on the RTL
+       of commit bc2c728 and was not run on the present RTL, whose port
+       executor changed since.
 
 FRER unit
 ---------
@@ -227,6 +229,16 @@ gPTP core
 
    * - Item
      - Reason
+   * - Coverage, proofs and layout of ``sag_ptp_top``
+     - Not built yet. ``make coverage`` builds and runs the gPTP benches, but
+       no gPTP figure is held against the target, no property of the core is
+       proved, and ``make pnr`` does not take the core (its macro
+       ``fakeram7_64x256`` is not in the layout's macro list).
+   * - Ideal-clock report of ``sag_ptp_top``
+     - ``paths.txt`` of ``make synth`` on the RTL of commit 25540ae gives
+       -83.8 ps in the servo's gain multiplier and -44.9 ps in the clock's
+       seconds load, while the layout estimate of synthesis meets with 23 ps
+       to spare. No layout has timed the core.
    * - Mutant rows M65 to M94 are not run by ``make mutants``
      - The row tests of the gPTP units do not pass on the RTL yet, and a test
        that fails unchanged can kill nothing. The units are listed in
