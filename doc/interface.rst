@@ -2972,6 +2972,8 @@ from cycle S + 1. A write with ``i_pstrb`` other than ``4'hf`` is refused with
 at or above ``PORTS``, or a write to a read-only register is refused with
 ``ADDR`` and reads zero. A refused access changes nothing else and writes its
 code to ``APB_ERR``. Undefined bits read as zero and are ignored on write.
+``o_prdata`` is zero in the access cycle of every write, accepted or refused,
+and of every refused read.
 
 .. list-table::
    :header-rows: 1
