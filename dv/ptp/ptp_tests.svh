@@ -238,6 +238,51 @@
     check_miss_counters("report timing");
   endtask
 
+  // Sweep the report from 8 cycles before to 8 cycles after its capture in thirds of a cycle,
+  // on both sources of the first and last port
+  task automatic t_report_same_cycle();
+    int sources[$];
+    logic [15:0] sweep_seq[SOURCES][$];
+    longint lag_ps;
+    int unsigned lost;
+    test_start("ptp_report_same_cycle");
+    skew_max_ps = 200;
+    error_budget_check = 1;
+    set_time(48'd5, 30'd999_990_000);
+    sources = '{0, 1, SOURCES - 2, SOURCES - 1};
+    lag_ps = (SYNC_STAGES + 1) * CORE_PERIOD_PS;
+
+    // Queue one event message for each arrival
+    foreach (sources[i]) begin
+      int s;
+      s = sources[i];
+      same_cycle_reports[s] = 0;
+      for (longint offset = -24; offset <= 24; offset++) begin
+        frame_t f;
+        f = event_frame(s, 4'(2 * (offset & 1)), lag_ps + offset * CORE_PERIOD_PS / 3, 40);
+        sweep_seq[s].push_back(f.seq_id);
+        frames_to_send[s].push_back(f);
+      end
+    end
+    pop_while_traffic();
+
+    // Check every record and that the sweep hit the capture cycle on every source
+    lost = 0;
+    foreach (sources[i]) begin
+      int s;
+      s = sources[i];
+      foreach (sweep_seq[s][n])
+        if (!record_seen.exists($sformatf("%0d:%0d", s, sweep_seq[s][n]))) lost++;
+      note($sformatf("source %0d: %0d reports taken in the cycle of their capture", s,
+                     same_cycle_reports[s]));
+      if (same_cycle_reports[s] == 0)
+        fail($sformatf("source %0d: no report taken in the cycle of its capture", s));
+    end
+    if (lost != 0) fail($sformatf("report around the capture: %0d records lost", lost));
+    expect_all_read("report around the capture");
+    check_miss_counters("report around the capture");
+  endtask
+
   task automatic t_fifo_full();
     int unsigned made;
     logic [31:0] data;
@@ -668,6 +713,16 @@
       apb_refused(unmapped[i], 32'd1, RERR_ADDR, $sformatf("write of unmapped 0x%03h", unmapped[i]));
       read_refused(unmapped[i], "unmapped read");
     end
+
+    // Refuse the per-source registers of missing ports, while every present COMP is non-zero
+    for (int p = PORTS; p < 8; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        read_refused(PR_COMP + 12'(8 * p + 4 * d), $sformatf("COMP of missing port %0d", p));
+        read_refused(PR_MISS + 12'(8 * p + 4 * d), $sformatf("MISS of missing port %0d", p));
+        apb_refused(PR_COMP + 12'(8 * p + 4 * d), 32'd7, RERR_ADDR,
+                    $sformatf("write of COMP of missing port %0d", p));
+      end
+    end
     apb_refused(PR_ID, 32'd1, RERR_ADDR, "write of ID");
     apb_refused(PR_STATUS, 32'd1, RERR_ADDR, "write of STATUS");
     apb_refused(PR_REC0, 32'd1, RERR_ADDR, "write of REC0");
@@ -819,6 +874,7 @@
       "ptp_set_step": t_set_step();
       "ptp_timestamps_all_ports": t_timestamps_all_ports();
       "ptp_report_timing": t_report_timing();
+      "ptp_report_same_cycle": t_report_same_cycle();
       "ptp_fifo_full": t_fifo_full();
       "ptp_mac_reset_alone": t_mac_reset_alone();
       "ptp_servo_open_loop": t_servo_open_loop();

@@ -21,6 +21,8 @@ module tb_ptp_mac #(
 );
   import tb_ptp_bench_pkg::*;
 
+  typedef logic [$bits(sag_ptp_pkg::ptp_report_t)-1:0] report_bits_t;
+
   localparam real NOMINAL_PERIOD_PS = 8000.0;
 
   // Lead in MAC cycles from planning a frame to its SFD, so that a report can go out up to
@@ -183,6 +185,21 @@ module tb_ptp_mac #(
 
   // Present reports in frame order, each held until the core takes it
   bit taken = 0;
+  longint unsigned noise = 64'h9E37_79B9_7F4A_7C15;
+
+  // Draw report field noise from a generator of its own, so that the test's random draws stay
+  // as they are
+  function automatic report_bits_t noise_fields();
+    noise ^= noise << 13;
+    noise ^= noise >> 7;
+    noise ^= noise << 17;
+    return report_bits_t'(noise);
+  endfunction
+
+  initial begin
+    #1;
+    noise ^= 64'(skew_seed) * 64'h0000_0100_0000_01B3 + 64'(SOURCE + 1);
+  end
 
   always @(posedge i_core_clk) begin
     if (o_report_valid && i_report_ready && i_core_rst_n) begin
@@ -206,6 +223,9 @@ module tb_ptp_mac #(
       o_report.domain <= report.frame.domain;
       o_report.seq_id <= report.frame.seq_id;
     end
+
+    // Drive noise on the fields while no report is valid, because they count only with valid
+    if (!presenting) o_report <= sag_ptp_pkg::ptp_report_t'(noise_fields());
     o_report_valid <= presenting;
   end
 

@@ -37,6 +37,7 @@
     ref_err_e    expected_err;
     logic [31:0] expected_data;
     logic [31:0] expected_mask;
+    logic [31:0] defined;
   } apb_expect_t;
 
   typedef struct {
@@ -101,6 +102,7 @@
   window_t       quiet_windows[SOURCES][$];
   logic [3:0]    sync_value[SOURCES];
   int unsigned   flags_seen[SOURCES];
+  int unsigned   same_cycle_reports[SOURCES];
   bit            check_time;
   bit            check_ready;
   int unsigned   time_mismatches;
@@ -149,6 +151,7 @@
     for (int s = 0; s < SOURCES; s++) begin
       sync_value[s] = '0;
       flags_seen[s] = 0;
+      same_cycle_reports[s] = 0;
     end
   endfunction
 
@@ -362,6 +365,17 @@
     endcase
     mask = '0;
     return '0;
+  endfunction
+
+  // List the bits that a field covers, the others read as zero
+  function automatic logic [31:0] defined_bits(logic [11:0] addr);
+    case ({addr[11:2], 2'b00})
+      PR_STATUS: return 32'h00FF_FF7F;
+      PR_IRQ_STATUS: return 32'h0000_00FF;
+      PR_REC2: return 32'h0001_FFFF;
+      PR_REC3: return 32'h3FFF_FFFF;
+      default: return '1;
+    endcase
   endfunction
 
   // Register an accepted write, with its effect from cycle s + 1
@@ -653,6 +667,7 @@
     model_report.domain = report.domain;
     model_report.seq_id = report.seq_id;
     model_report.cycle = k;
+    if (capture_valid && report_valid) same_cycle_reports[s]++;
     if (!quiet && !capture_valid && !report_valid && !m_src[s].waiting) return;
     made_before = m_src[s].made.size();
     m_src[s].step(k, quiet, quiet_first, quiet_last, sync_value[s], capture_valid, capture,
@@ -749,8 +764,11 @@
         apb_now.expected_err = expected_refusal(pwrite, paddr[11:0], pwdata, pstrb, k);
         apb_now.expected_mask = '0;
         apb_now.expected_data = '0;
-        if (!pwrite && apb_now.expected_err == RERR_NONE)
+        apb_now.defined = '0;
+        if (!pwrite && apb_now.expected_err == RERR_NONE) begin
           apb_now.expected_data = read_value(paddr[11:0], k, apb_now.expected_mask);
+          apb_now.defined = defined_bits(paddr[11:0]);
+        end
         apb_live = 1;
       end
 
@@ -797,8 +815,15 @@
       if (pslverr !== (apb_now.expected_err != RERR_NONE))
         fail($sformatf("%s 0x%03h: PSLVERR %b, expected refusal %0d", apb_now.write ? "write" :
                        "read", apb_now.addr, pslverr, apb_now.expected_err));
+      else if (apb_now.write && prdata !== '0)
+        fail($sformatf("%s write of 0x%03h answers 0x%08h on PRDATA, expected zero",
+                       (apb_now.expected_err != RERR_NONE) ? "refused" : "accepted", apb_now.addr,
+                       prdata));
       else if (!apb_now.write && apb_now.expected_err != RERR_NONE && prdata !== '0)
         fail($sformatf("refused read of 0x%03h returns 0x%08h", apb_now.addr, prdata));
+      else if (!apb_now.write && (prdata & ~apb_now.defined) !== '0)
+        fail($sformatf("read 0x%03h in cycle %0d: undefined bits 0x%08h not zero", apb_now.addr,
+                       apb_now.setup, prdata & ~apb_now.defined));
       else if (!apb_now.write &&
                (prdata & apb_now.expected_mask) !== (apb_now.expected_data & apb_now.expected_mask))
         fail($sformatf("read 0x%03h in cycle %0d: 0x%08h, model 0x%08h under mask 0x%08h",
