@@ -239,13 +239,10 @@ gPTP core
        -83.8 ps in the servo's gain multiplier and -44.9 ps in the clock's
        seconds load, while the layout estimate of synthesis meets with 23 ps
        to spare. No layout has timed the core.
-   * - Mutant rows M68, M69, M72, M79 and M80 survive
-     - ``make mutants`` fails on them until a test catches each or a proof
-       shows it equivalent. M68 needs a full-width ``STATUS`` read, M69 a rule
-       for the read data of a write and a check of it, M79 a MAC model that
-       changes the report fields while no report is valid, and M80 a report
-       placed in the cycle its capture arrives. M72 appears equivalent but is
-       not proved. The reasons are in ``dv/mutants/README.rst``.
+   * - Mutant row M72 survives
+     - ``make mutants`` fails on it until a test catches it or a proof shows
+       it equivalent. M72 appears equivalent but is not proved. The reason is
+       in ``dv/mutants/README.rst``.
    * - Timestamp error with a slow first synchronizer flop
      - The capture lies 3 to 5 cycles after the MAC edge, and the record
        holds whole nanoseconds, so the error after ``COMP`` stays within one

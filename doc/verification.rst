@@ -457,9 +457,9 @@ FRER test checks them. ``make mutants`` applies each row of
 These are deliberate test bugs, never applied to the product. Each row's test
 first runs on the unchanged design, and a row whose test fails there is not
 judged. The table and its results are in ``dv/mutants/README.rst``. The gPTP
-rows are M65 to M75 and M77 to M95. On seed 1, 24 of them are killed, M71 is
-proved equivalent, and M68, M69, M72, M79 and M80 survive (see the known
-issues), so ``make mutants`` fails until each is caught or proved.
+rows are M65 to M75 and M77 to M95. On seed 1, 28 of them are killed, M71 is
+proved equivalent, and M72 survives (see the known issues), so ``make
+mutants`` fails until it is caught or proved.
 
 Coverage
 --------
