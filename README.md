@@ -238,7 +238,18 @@ which installs what the checks use and runs `make lint`, `make elab`,
 the same time, each with a job per core, so the lane that ends last keeps
 every core. On commit 57ebae4 it took 26 minutes on eight cores with 179
 CPU-minutes. It took more than 100 minutes on two cores, which is
-listed in [doc/known_issues.rst](doc/known_issues.rst). `make pnr` lays out
+listed in [doc/known_issues.rst](doc/known_issues.rst). `.ci/run` prints the
+wall and CPU seconds of each phase. With the top-level coverage build at -O2,
+`make coverage JOBS=3` on the RTL of commit bc2c728 took 41 CPU-minutes
+(24 minutes on a busy machine) for its 191 runs and every build. On commit
+a9cdede, with the gPTP testbenches (282 tests), a run pinned to two CPUs while
+eight other jobs of an eight-core run shared the machine (load 24 to 35) was
+stopped after 32 minutes. It had used 39 CPU-minutes: lint 13 CPU-s, elab 1,
+formal 160, mutants 558, and 42 tests done while coverage still compiled.
+The eight-core run beside it had used 159 CPU-minutes when it stopped at the
+same time, with lint, elab, formal (237 CPU-s) and mutants (595 CPU-s) done,
+147 of 282 tests and 227 coverage runs. Neither finished, so no whole-run
+figure is given for these commits. `make pnr` lays out
 the whole block at full size, and `make pnr TOP=sag_frer_top` the whole FRER
 unit at full size, each from `pnr/config.mk` and its own SDC in `pnr/`. The
 layout of `sag_top` takes longer than the continuous integration
