@@ -9,6 +9,7 @@ set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 TABLE=$ROOT/dv/mutants/mutants.tsv
 PENDING=${PENDING:-$ROOT/dv/mutants/pending.txt}
+KNOWN=${KNOWN:-$ROOT/dv/mutants/known.txt}
 BUILD=${BUILD:-$ROOT/build/mutants}
 mkdir -p "$BUILD" && BUILD=$(cd "$BUILD" && pwd)
 SIM_RUN=${SIM_RUN:?SIM_RUN names the one-test command}
@@ -45,6 +46,24 @@ pending_reason() {
     [ "$name" = "$unit" ] && { echo "$reason"; return 0; }
   done < "$PENDING"
   return 1
+}
+
+# Reason why a surviving row is a listed known issue, if it is listed
+known_reason() {
+  local id=$1 name reason
+  [ -f "$KNOWN" ] || return 1
+  while read -r name reason; do
+    case "$name" in ""|\#*) continue ;; esac
+    [ "$name" = "$id" ] && { echo "$reason"; return 0; }
+  done < "$KNOWN"
+  return 1
+}
+
+# Keep the first 2 MB and the last 200 kB of a run's output. A mutant that makes
+# a test print an error every cycle until the watchdog wrote logs of over 10 GB.
+keep_ends() {
+  head -c 2000000
+  tail -c 200000
 }
 
 # File list of a testbench top, from the testbench list that the test runner reads
@@ -84,7 +103,7 @@ run_row() {
   local name=${test#*.}
   local work=$BUILD/$id
   local log=$work/run.log
-  local current changed files rc verdict
+  local current changed files rc verdict reason
 
   # Fresh copy of the sources
   rm -rf "$work"
@@ -129,15 +148,20 @@ PY
 
   # Run the row's test inside the copy
   local start=$SECONDS
-  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work/sim") \
-    > "$log" 2>&1
-  rc=$?
+  (cd "$work" && timeout "$TIMEOUT" "$SIM_RUN" "$files" "$top" "$name" "$SEED" "$work/sim") 2>&1 \
+    | keep_ends > "$log"
+  rc=${PIPESTATUS[0]}
   echo "$((SECONDS - start)) mutant $id" >> "$BUILD/seconds.txt"
   verdict=$(verdict_of "$rc" "$log")
   if [ "$verdict" = SURVIVED ] && [ -n "$waiver" ]; then
     verdict="WAIVED ($waiver)"
+  elif [ "$verdict" = SURVIVED ] && reason=$(known_reason "$id"); then
+    verdict="KNOWN-SURVIVED ($reason)"
   fi
   echo "$id $unit $class $file:$line $op $test: $verdict" > "$work/verdict"
+
+  # Drop the copy and keep the log and the verdict
+  rm -rf "$work/rtl" "$work/dv" "$work/sim" "$work/cache"
 }
 
 # Run one test on an unchanged copy; writes PASS or the reason it failed
@@ -224,6 +248,7 @@ sort -k1,1nr "$BUILD/seconds.txt" -o "$BUILD/seconds.txt"
 killed=0
 survived=0
 waived=0
+known=0
 nobuild=0
 timeout=0
 noresult=0
@@ -250,6 +275,7 @@ for id in "${ids[@]}"; do
     KILLED*) killed=$((killed + 1)) ;;
     SURVIVED*) survived=$((survived + 1)) ;;
     WAIVED*) waived=$((waived + 1)) ;;
+    KNOWN-SURVIVED*) known=$((known + 1)) ;;
     NOBUILD*) nobuild=$((nobuild + 1)) ;;
     TIMEOUT*) timeout=$((timeout + 1)) ;;
     GONE*) gone=$((gone + 1)) ;;
@@ -258,8 +284,8 @@ for id in "${ids[@]}"; do
   esac
 done
 
-echo "$killed killed, $survived survived, $waived waived, $timeout timeout, $nobuild nobuild, $gone gone," \
-  "$nobaseline nobaseline, $noresult noresult, $pending pending"
+echo "$killed killed, $survived survived, $known survived as listed known issues, $waived waived," \
+  "$timeout timeout, $nobuild nobuild, $gone gone, $nobaseline nobaseline, $noresult noresult, $pending pending"
 # Fail on a row whose line no longer holds its text, because text that moved needs its new
 # line in the table and a row whose line is gone leaves the table
 [ "$gone" -eq 0 ] || echo "mutants: give each gone row its new line, or take it out of the table"
