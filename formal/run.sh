@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 BUILD=${BUILD:-build/formal}
 SIM_RUN=${SIM_RUN:-tools/sim_run.sh}
 SEED=${SEED:-1}
-LIMIT=${LIMIT:-300}
+LIMIT=${LIMIT:-900}
 JOBS=${JOBS:-$(nproc)}
 DURATIONS=${DURATIONS:-dv/tests/durations.txt}
 [ -f "$DURATIONS" ] || DURATIONS=/dev/null
