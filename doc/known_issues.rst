@@ -136,18 +136,18 @@ Weaknesses
        that ends inside the cycle holding its close, before the close, still
        counts as an overrun. The specification states it.
    * - Continuous integration time on two cores
-     - Not met after two attempts, each pinned to two CPUs while the other
-       six ran other work. On commit 363c225, with the cores split between
-       the lanes, the test lane ended after 72.5 minutes (234 tests passed)
-       and the coverage lane had done 85 of its 187 runs on one core when
-       the run was stopped at 80 minutes. On commit 9525c82, where each
-       lane takes every core, lint, elab, formal and mutants had passed and
-       121 of 240 tests and 73 of 191 coverage runs were done when the run
-       was stopped at 76 minutes, so the run needs more than the 100
-       minutes it aims at on two cores. The eight-core run of 26 minutes on
-       commit 57ebae4 took 179 CPU-minutes, which is about 90 minutes on two
-       cores even when no core idles, so coverage or the top-level tests
-       must cost less.
+     - Not met after three attempts. The third compiled the top-level
+       coverage build at -O2 (its coverage runs took 41 CPU-minutes against
+       about 86 at -O0) while the gPTP core, the FRER proofs and the mutant
+       baselines were added. On a clean clone of commit a2cc015 the run
+       passed in 21 minutes 32 seconds on eight cores with 171 CPU-minutes
+       (coverage 81, test 71, mutants 13, formal 7), so it needs at least 86
+       minutes on two cores and more than the 100 it aims at once idle cores
+       are counted. No two-core run finished: one pinned to two CPUs on
+       commit a9cdede was stopped after 32 minutes beside an eight-core run.
+       The earlier attempts (commits 363c225 and 9525c82) were stopped after
+       80 and 76 minutes. Coverage and the top-level tests, which run every
+       test twice between them, must cost less.
    * - Express frames behind a preemptable fragment
      - The length check takes the first bit at the edge after the pop, but
        an express frame popped while hold is low and a preemptable fragment

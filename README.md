@@ -221,35 +221,30 @@ which installs what the checks use and runs `make lint`, `make elab`,
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports, 16 streams) build of both tops, the register headers, and the Verible format of every RTL file |
-| `make elab` | synthesis elaboration of both tops, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level test of both tops in the simulator, at full and reduced size, from a random initial register state |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the reduced (2 ports) build of the three tops, the register headers, and the Verible format of every RTL file |
+| `make elab` | synthesis elaboration of the three tops, refusing latches, loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test of the three tops in the simulator, at full and reduced size, from a random initial register state |
 | `make regress SEEDS=N` | the seeded tests of `dv/tests/regress.txt` on seeds 1 to N, failing a run on seed 2 or above that drew nothing from its seed |
 | `make coverage` | line and branch coverage in Verilator, and the bins of the testbench covergroups |
 | `make formal` | reduced-size proofs (2 ports, 16 streams) |
-| `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv` applied to a copy and run against its test, failing on a survivor that `dv/mutants/known.txt` does not list |
 | `make model` | the Murphi models of the FRER unit (needs the rumur package) |
-| `make synth` | full-size synthesis of both tops at the slow corner |
-| `make io-paths` | synthesis, then a timing report that must find no path from an input port to an output port and no output driven by logic |
-| `make equiv` | proof that the full-size synthesized netlist equals the RTL, with the RAM macros compared at their pins |
+| `make synth` | full-size synthesis of the three tops at the slow corner |
+| `make io-paths` | synthesis, then a timing report of `sag_top` that must find no path from an input port to an output port and no output driven by logic |
+| `make equiv` | proof that the full-size synthesized netlist of `sag_top` equals the RTL, with the RAM macros compared at their pins |
 | `make pnr` | synthesis, the netlist tests, placement and routing at the slow and fast corners, the layout report and the proof that the routed netlist equals the RTL, for `sag_top` or, with `TOP=sag_frer_top` (`make pnr-frer`), for the FRER unit |
 
 `.ci/run` runs coverage in one lane and the other checks in a second lane at
 the same time, each with a job per core, so the lane that ends last keeps
-every core. On commit 57ebae4 it took 26 minutes on eight cores with 179
-CPU-minutes. It took more than 100 minutes on two cores, which is
-listed in [doc/known_issues.rst](doc/known_issues.rst). `.ci/run` prints the
-wall and CPU seconds of each phase. With the top-level coverage build at -O2,
-`make coverage JOBS=3` on the RTL of commit bc2c728 took 41 CPU-minutes
-(24 minutes on a busy machine) for its 191 runs and every build. On commit
-a9cdede, with the gPTP testbenches (282 tests), a run pinned to two CPUs while
-eight other jobs of an eight-core run shared the machine (load 24 to 35) was
-stopped after 32 minutes. It had used 39 CPU-minutes: lint 13 CPU-s, elab 1,
-formal 160, mutants 558, and 42 tests done while coverage still compiled.
-The eight-core run beside it had used 159 CPU-minutes when it stopped at the
-same time, with lint, elab, formal (237 CPU-s) and mutants (595 CPU-s) done,
-147 of 282 tests and 227 coverage runs. Neither finished, so no whole-run
-figure is given for these commits. `make pnr` lays out
+every core, and it prints the wall and CPU seconds of each phase. On a clean
+clone of commit a2cc015 with an empty HOME it passed in 21 minutes 32 seconds
+on eight cores with 171 CPU-minutes (lint 17 CPU-s, elab 1, formal 424,
+mutants 756, coverage 4,830, test 4,240). The top-level testbench's coverage
+build is compiled at -O2, with the files of its long initial blocks at -O0.
+No run on two cores was measured on this commit. By its CPU time it needs at
+least 86 minutes there, more than the 100 minutes it aims at once idle cores
+are counted, which is listed in [doc/known_issues.rst](doc/known_issues.rst).
+`make pnr` lays out
 the whole block at full size, and `make pnr TOP=sag_frer_top` the whole FRER
 unit at full size, each from `pnr/config.mk` and its own SDC in `pnr/`. The
 layout of `sag_top` takes longer than the continuous integration
@@ -290,11 +285,11 @@ logic and the close time change at a switch, and `make pnr` was not run on
 | Layout size | | 299,057 cells and 72 macros in a 418,960 um2 core, 41.1 % used | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved (231,931 cells) in 103 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
-| Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| Reduced-size proofs | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
-| Line and branch coverage of the RTL of both tops | 90 % | 98.6 % of lines (4,020 of 4,078), 98.5 % of branches (4,757 of 4,831) | `make coverage`, which leaves out the tests of `dv/tests/coverage_skip.txt` |
-| Covergroup bins of the top-level testbench | | 84 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
-| Unit and top-level tests of both tops, at full and reduced size | all pass | 240 passed, 0 failed, none marked as a known failure | `make test` |
+| Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent (commit a2cc015) | `make mutants` |
+| Reduced-size proofs of `sag_top` units | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
+| Line and branch coverage of the RTL of `sag_top` | 90 % | 98.3 % of lines (3,398 of 3,456), 98.2 % of branches (4,019 of 4,093) | `make coverage` on commit a2cc015, which leaves out the tests of `dv/tests/coverage_skip.txt` |
+| Covergroup bins of the top-level testbench | | 85 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
+| Unit and top-level tests of the three tops, at full and reduced size | all pass | 281 passed, 0 failed, and the 2 tests marked as known failures (`tb_top.switch_old_wrap_flood`, `tb_top.first_switch_head_window seed=3`) fail as listed | `make test` on commit a2cc015 |
 
 ### FRER unit
 
@@ -317,6 +312,10 @@ logic and the close time change at a switch, and `make pnr` was not run on
 | Pipeline model (2 channels, 2 streams, command and sweep, full depth) | no error | 1,295,500 states, no error | `make model` |
 | Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
 | FRER mutants killed (rows M33 to M59 and M62 to M64) | 30, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants` |
+| FRER proofs at 2 ports and 16 streams: stream interlock, per-channel answer order, arbiter wait bound, sweep | | 4 of 4 pass, the wait bound unbounded by PDR (239 s), the other three by k-induction at depths 10, 12 and 12 | `make formal` |
+| Line and branch coverage of the FRER RTL | 90 % | 100 % of lines (641 of 641) and of branches (747 of 747) | `make coverage` on commit a2cc015 |
+| Covergroup bins of the FRER testbench | | 108 of 137, every empty bin listed with its reason in the verification guide | `make coverage` |
+| `frer_random` on seeds 1 to 20 | all pass | 20 of 20 | `make regress SEEDS=20 ONLY=frer.frer_random` |
 
 ### gPTP core
 
@@ -330,8 +329,9 @@ logic and the close time change at a switch, and `make pnr` was not run on
 | First adjustment with the local clock 100 ns ahead | negative | -4,026,532 (the 500 ppm limit) | `make test`, `tb_ptp_top.ptp_servo_lock` |
 | Master time jump of 50 us, Follow_Up 0.5, 1.3 and 2.5 intervals late | one step, locked again within 32 samples | one step each, locked again after 9, 11 and 12 samples | `make test`, `tb_ptp_top.ptp_servo_jump` |
 | Samples resumed 200 ns away after the time went invalid in holdover | valid within one sample, locked within 32 | valid after one sample, locked after 9 | `make test`, `tb_ptp_top.ptp_holdover` |
-| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the servo's gain multiplier | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the servo's gain multiplier, on the RTL of commit 25540ae before the servo's result outputs moved a cycle | `make synth` |
 | Cells, registers, RAM macros after synthesis | | 95,470 cells, 27,676 registers, 1 macro | `make synth` |
+| gPTP mutants killed (rows M65 to M75 and M77 to M95) | 30, at most two waived | 28 killed, 1 waived as proved equivalent (M71), M72 survives unproved and is listed | `make mutants` |
 
 ## Known issues
 
