@@ -196,9 +196,11 @@ FRER unit
 
    * - Item
      - Reason
-   * - Coverage of ``sag_frer_top``
-     - Not built yet. ``make coverage`` runs the FRER testbenches and counts
-       their RTL lines, but no FRER figure is held against the target.
+   * - Empty covergroup bins of the FRER testbench
+     - 29 of 137 bins stay empty, all in the cross of mode, algorithm and
+       answer reason, because no stream can give those answers (an off
+       stream answers only ``RSN_OFF``, a generating one only
+       ``RSN_GENERATED``). The verification guide lists each.
    * - Limits of the FRER proofs
      - ``make formal`` proves the interlock, the answer order, the wait bound
        and the sweep at 2 ports and 16 streams only. The answer latency and
