@@ -222,14 +222,6 @@ package sag_ptp_pkg;
     logic [SEQ_ID_W-1:0]    seq_id;
   } ptp_report_t;
 
-  // Capture of one event
-  typedef struct packed {
-    logic [EVENT_NUM_W-1:0]  event_num;
-    logic [SEC_W-1:0]        sec;
-    logic [NS_W-1:0]         ns;
-    logic [STEP_COUNT_W-1:0] step_count;
-  } ptp_capture_t;
-
   // Record of an event message
   typedef struct packed {
     logic [PORT_W-1:0]       port;
