@@ -237,10 +237,10 @@ gPTP core
        proved, and ``make pnr`` does not take the core (its macro
        ``fakeram7_64x256`` is not in the layout's macro list).
    * - Ideal-clock report of ``sag_ptp_top``
-     - ``paths.txt`` of ``make synth`` on the RTL of commit 25540ae gives
-       -83.8 ps in the servo's gain multiplier and -44.9 ps in the clock's
-       seconds load, while the layout estimate of synthesis meets with 23 ps
-       to spare. No layout has timed the core.
+     - ``paths.txt`` of ``make synth`` gives a worst slack of -112.9 ps at
+       the 1,875 ps clock in the servo's integral gain multiplier and
+       -35.6 ps in the clock's nanoseconds stage, while the layout estimate
+       of synthesis meets with 15 ps to spare. No layout has timed the core.
    * - Mutant row M72 survives
      - Its change acts only when a backward step of 10^9 ns or more reaches
        the clock, which the registers refuse and the servo never forms, so no
@@ -251,11 +251,19 @@ gPTP core
        failing. The gPTP draw has 28 rows killed and one waived of 30, short
        of the requirement that every row is killed or proved.
    * - Timestamp error with a slow first synchronizer flop
-     - The capture lies 3 to 5 cycles after the MAC edge, and the record
-       holds whole nanoseconds, so the error after ``COMP`` stays within one
-       cycle only while the skew into the first flop stays well below a
-       cycle. The time-stamp tests run with at most 200 ps of skew, the reset
-       tests with up to 1,700 ps.
+     - The capture lies 3 to 5 cycles after the MAC edge, and the record holds
+       whole nanoseconds, so the error after ``COMP`` stays within one cycle
+       only while the delay into the first flop stays well below a cycle. The
+       synthesis constraints hold each Gray count bit and reset flag between 0
+       and 200 ps from its MAC flop's clock pin, the range of skew that the
+       time-stamp tests model (the reset tests draw up to 1,700 ps), so the
+       five bits of a source are at most 200 ps apart. Synthesis meets the
+       bound with 42.0 ps to spare, but it does not time the lower limit of
+       0 ps, which only the router takes. The core has no layout, so no layout
+       constraint file carries the bound, and no placed wire has been timed
+       against it. The bound leaves out clock latency, so a difference between
+       the MAC clock's insertion delay at the count flops and the core clock's
+       at the synchronizer adds to the timestamp unchecked.
    * - Errored frames
      - The specification leaves ``is_event`` of an errored frame to the
        parser. The testbench reports errored frames as frames that are not

@@ -260,7 +260,8 @@ figures are from seed 1. Synthesis, input-to-output path and equivalence
 figures of `sag_top` are from the RTL of commit 25540ae. Its layout figures
 are from the RTL of commit bc2c728, before the renames of the close time
 logic and the close time change at a switch, and `make pnr` was not run on
-`sag_top` since. The FRER figures are from its RTL on main.
+`sag_top` since. The FRER figures and the synthesis figures of the gPTP core
+are from their RTL on main.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
@@ -329,8 +330,8 @@ logic and the close time change at a switch, and `make pnr` was not run on
 | First adjustment with the local clock 100 ns ahead | negative | -4,026,532 (the 500 ppm limit) | `make test`, `tb_ptp_top.ptp_servo_lock` |
 | Master time jump of 50 us, Follow_Up 0.5, 1.3 and 2.5 intervals late | one step, locked again within 32 samples | one step each, locked again after 9, 11 and 12 samples | `make test`, `tb_ptp_top.ptp_servo_jump` |
 | Samples resumed 200 ns away after the time went invalid in holdover | valid within one sample, locked within 32 | valid after one sample, locked after 9 | `make test`, `tb_ptp_top.ptp_holdover` |
-| Synthesis, full size, slow corner | no negative slack | met with 23 ps to spare (layout estimate), worst ideal-clock slack -83.8 ps in the servo's gain multiplier, on the RTL of commit 25540ae before the servo's result outputs moved a cycle | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 95,470 cells, 27,676 registers, 1 macro | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met at 1,875 ps with 15 ps to spare (layout estimate), worst ideal-clock slack -112.9 ps in the servo's integral gain multiplier, and every MAC-domain count and flag bit within its 200 ps bound into the first synchronizer flop with 42.0 ps to spare, the five bits of a source at most 32.9 ps apart | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 96,051 cells, 27,679 registers, 1 macro | `make synth` |
 | gPTP mutants killed (rows M65 to M75 and M77 to M95) | 30, at most two waived | 28 killed, 1 waived as proved equivalent (M71), M72 survives unproved and is listed | `make mutants` |
 
 ## Known issues
