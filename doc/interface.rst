@@ -2172,17 +2172,19 @@ sweep (``PORTS`` + 1). In an issue cycle the arbiter looks at the first source
 with an operation waiting, in source order after the last source granted
 (after reset the search starts at channel 0). If no operation on that
 source's stream is in flight, that is issued and not yet past its write-back
-in cycle 7, the operation issues. Otherwise nothing issues in that cycle and
-the turn stays with that source. There is no bypass, so the next operation on
-a stream issues at the earliest in cycle 8. Operations on different streams
-issue two cycles apart unless the source whose turn it is waits for its
-stream.
+in cycle 7, the operation issues. Otherwise nothing issues in that cycle, and
+the next issue cycle searches again from the last source granted, so a source
+that starts to wait ahead of the blocked one goes first.
+There is no bypass, so the next operation on a stream issues at the earliest
+in cycle 8. Operations on different streams issue two cycles apart unless the
+source found by the search waits for its stream.
 
-The turn is held, not passed, because a source that is skipped while its
-stream is busy can be overtaken for ever by another source on the same stream
-that comes earlier in the search order. With the turn held, every waiting
-source issues within 8 x (``PORTS`` + 1) + 7 cycles of the first cycle in
-which it waits (79 cycles at ``PORTS`` 8), since each source ahead of it
+A blocked source stops the issue instead of being skipped, because a source
+that is skipped while its stream is busy can be overtaken for ever by another
+source on the same stream that comes earlier in the search order. The search
+starts after the last source granted, which moves only on a grant, so every
+waiting source issues within 8 x (``PORTS`` + 1) + 7 cycles of the first cycle
+in which it waits (79 cycles at ``PORTS`` 8), since each source ahead of it
 issues at most once, at most 8 cycles after the one before.
 
 What is seen of the order:

@@ -100,7 +100,7 @@ requester recognises answers lost to a reset.
    +----+-----+     +----+-------------+       +-----+-----+
         |                | command                   | visits
    +----v----------------v---------------------------v-----+
-   | arbiter: round robin over 10 sources, held turn,      |
+   | arbiter: round robin over 10 sources, no skipping,    |
    | stream interlock, one issue every second cycle        |
    +----+--------------------------------------------------+
         | cycle 0: read                     cycle 7: write back
@@ -130,8 +130,8 @@ requester recognises answers lost to a reset.
   `HISTORY_MAX`.
 - One read-modify-write pipeline with a stream interlock and no bypass. Its
   order rules were model-checked in Murphi (`make model`) before its RTL was
-  written, which changed the arbiter to hold the turn of a source that waits
-  for its stream.
+  written, which changed the arbiter to stop the issue, rather than skip the
+  source, while the source found by its search waits for its stream.
 
 Its stream interlock, per-channel answer order, arbiter wait bound and sweep
 are proved at 2 ports and 16 streams (`make formal`), and the same properties
