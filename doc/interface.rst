@@ -2246,10 +2246,13 @@ receives or sends with a pulse, and the frame parser reports every frame in
 order. The core captures the time of every SFD, pairs each capture with its
 frame's report, and keeps a record of every event message (Sync, Pdelay_Req,
 Pdelay_Resp) in a FIFO that software reads. The time output has the form of the
-time inputs of ``sag_top`` (``i_ptp_sec``, ``i_ptp_ns``, ``i_ptp_valid``), so
-the two blocks can be connected directly, but neither depends on the other. The
-core's package is ``sag_ptp_pkg``, its file list ``rtl/sag_ptp.f`` and its
-register header ``sw/sag_ptp_regs.h``.
+time inputs of ``sag_top`` (``i_ptp_sec``, ``i_ptp_ns``, ``i_ptp_valid``), but
+it shows the present time, while ``sag_top`` takes the time that will hold at
+its outputs ``TIME_LEAD`` cycles later. The time fed to ``sag_top`` must
+therefore lead the core's output by ``TIME_LEAD`` cycles (8 nominal
+increments). Neither block depends on the other. The core's package is
+``sag_ptp_pkg``, its file list ``rtl/sag_ptp.f`` and its register header
+``sw/sag_ptp_regs.h``.
 
 Units
 

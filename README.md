@@ -146,8 +146,11 @@ is [sw/sag_frer_regs.h](sw/sag_frer_regs.h), the file list is
 gPTP event messages on its eight ports and a hardware servo, after IEEE
 802.1AS-2020 for a time-aware bridge in two-step mode. It is used alone. Its
 time output has the form of the time inputs of `sag_top` (48-bit seconds,
-nanoseconds, valid), so the two can be connected directly. The protocol stays
-in software, which writes the Follow_Up words of every Sync and reads the
+nanoseconds, valid) but shows the present time, while `sag_top` takes the time
+that holds at its outputs `TIME_LEAD` cycles later. The time fed to `sag_top`
+must therefore lead the core's output by `TIME_LEAD` cycles (8 nominal
+increments), or every gate edge and switch lands 8 cycles late. The protocol
+stays in software, which writes the Follow_Up words of every Sync and reads the
 timestamp records.
 
 ```
