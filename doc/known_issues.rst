@@ -49,6 +49,10 @@ Not built yet
      - Seven smoke tests run at that size in ``make test``. The other
        top-level tests name ports 2 to 7 or streams above 15 and run at full
        size only, and the coverage run leaves the reduced-size bench out.
+   * - The 802.3br MAC merge sublayer
+     - The third companion block of the requirements has no RTL yet. The
+       tests of ``sag_top`` use the testbench's model of it behind its
+       digital interface.
 
 Missed or unmeasured targets
 ----------------------------
