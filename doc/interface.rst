@@ -285,7 +285,8 @@ Register map
      - RO
      - 0x0000_0008
      - [0] busy, [1] pending, [2] active, [3] stale, [4] safe, [5] synced,
-       [6] holdover, [7] sweeping, [8] decided, [23:16] last result code
+       [6] holdover, [7] sweeping, set while the counter sweep after reset
+       runs, [8] decided, [23:16] last result code
    * - 0x00C
      - ``COMMIT``
      - WO
