@@ -629,8 +629,9 @@ Each fault has a code. ``FAULT`` holds the first fault in the order below and
 its index. ``FAULT_CLASSES`` bit k is set for every code k found by the
 commit. The validate pass always runs to its end, so every commit-level,
 entry, CRC and load fault of a rejected commit is in ``FAULT_CLASSES``. The
-duplicate check runs only when the pass found no fault. Placement and compile
-faults occur only after validation passed.
+duplicate check, that of an add included, runs only when the pass found no
+other fault. With ``F_STALE``, codes 6 and 7 may or may not also be found.
+Placement and compile faults occur only after validation passed.
 
 .. list-table::
    :header-rows: 1
@@ -882,12 +883,16 @@ owner is valid and all 12 bits are equal.
 Performance
 -----------
 
-``COMMIT_CYCLES`` counts the cycles from the ``COMMIT`` write to the cycle in
-which the commit is accepted or rejected. The phases run one after the other,
-and only the occupancy clear overlaps another phase, the priority sort. The
-tables below give the cycles of each phase as a function of the list, so that
-you can bound the commit time of your own list. S is ``STREAMS`` and n the
-number of valid entries, which the merge sort takes in ceil(log2 n) passes.
+``COMMIT_CYCLES`` counts the cycles after the setup phase X of the ``COMMIT``
+write and before cycle X + ``COMMIT_CYCLES`` + 1, in which the commit is
+accepted or rejected. The 528 cycles of the switchover count from that cycle,
+and ``STATUS`` and ``IRQ_STATUS`` show the result from cycle X +
+``COMMIT_CYCLES`` + 2, in which ``STATUS.busy`` is low. The phases run one
+after the other, and only the occupancy clear overlaps another phase, the
+priority sort. The tables below give the cycles of each phase as a function
+of the list, so that you can bound the commit time of your own list. S is
+``STREAMS`` and n the number of valid entries, which the merge sort takes in
+ceil(log2 n) passes.
 
 .. list-table:: Full commit
    :header-rows: 1
@@ -950,6 +955,10 @@ every egress port at 4 to 7 cycles each.
    * - Remove
      - 4 + the sum over instances of (4 + R)
      - one record read and one window cleared on every egress port
+   * - Restore after ``F_OVERFLOW``
+     - at most 5 + the sum over instances of (4 + R), for an add as for a
+       remove
+     - one record read and one window cleared or set on every egress port
    * - Compile
      - as for a full commit
      -
@@ -973,12 +982,13 @@ words. Suppose that every instance read its whole range, that every window
 took the longest write (two words, and three for the one window of a stream
 that covers word 488), and that every stream failed in its last instance with
 15 windows to roll back. Placement would then take 199,170 cycles and the full
-commit 204,724 cycles. The largest incremental commit follows a full commit of
-255 such streams and takes 5,892 cycles for an add that fails in its last
-instance and 5,248 cycles for a remove. No list reaches these sums, because
-the first streams of a list meet empty ports and the load ceiling keeps the
-ports from being overbooked, but they bound every list below the targets of
-250,000 and 8,000 cycles.
+commit 204,724 cycles. Without a restore, the largest incremental commit
+follows a full commit of 255 such streams and takes 5,892 cycles for an add
+that fails in its last instance and 5,248 cycles for a remove. A restore after
+``F_OVERFLOW`` adds at most 135 cycles to an add or remove of such a stream. No
+list reaches these sums, because the first streams of a list meet empty ports
+and the load ceiling keeps the ports from being overbooked, but they bound
+every list below the targets of 250,000 and 8,000 cycles.
 
 The commit time tests build the longest lists that the first fit allows. With
 ``ARRIVAL_LATE`` and ``FWD_LATENCY`` at 65,535, the legal ranges of two
