@@ -1282,6 +1282,8 @@ Transmission selection
 Each port starts at most one frame per cycle by raising one bit of
 ``o_q_pop``, and ``o_tx_express`` says whether it goes to the express
 channel. A class is express when its bit in ``PORT_CFG.express`` is set.
+Express classes and the default and safe gates come from the live
+``PORT_CFG``, and the scheduled classes from the active schedule's commit.
 Selection is pipelined. The queue heads (``i_q_valid``, ``i_q_len``) of cycle
 k - 2 are registered, the frame is chosen in cycle k - 1 from them and from
 the gate states, hold, time until close and MAC merge busy signals of cycle
@@ -1317,7 +1319,7 @@ first bit plus ``8 * (bytes + 20)`` ns. Preemptable busy falls after the
 last fragment of the frame.
 
 When the gate of the class of an express frame in progress closes in a cycle
-in which ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts. Note that busy
+in which ``i_mm_exp_busy`` is high, ``OVERRUN_COUNT`` counts once per frame. Note that busy
 resolves the end of the frame only to one cycle, so a frame that ends by its
 close but after the start of the output cycle that holds the close is
 counted as well.
@@ -1504,8 +1506,8 @@ Counter read-back (target 3) gives, per stream, ``RB_DATA[0]`` passes and
 ``RB_DATA[7]`` with the violation count in [7:0], the block flag in [8] and the
 ``SWITCHED`` drops in [19:9], 11 bits and wrapping.
 The violation count stops at 255.
-A request and a counter read-back that meet on one stream are served in
-order, the read first.
+A counter read-back counts every request accepted up to and including the
+cycle after the setup phase of its ``RB_ADDR`` write, and none accepted later.
 
 During the sweep after reset every counter reads zero. A counter read-back
 then completes without waiting for the sweep and returns zero, and an
