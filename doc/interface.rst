@@ -1960,10 +1960,11 @@ both hold, and again in the access cycle of every accepted write of
 cycles after that, so a write whose setup phase is in cycle S gives its first
 tick in cycle S + 1 + ``TICK_CYCLES``. Clearing ``TICK_EN`` stops further
 ticks and lets a running sweep end. A tick in the cycle of the last visit's
-write-back is taken. At each tick the
-sweep visits every stream once, in increasing handle order. A sweep ends when
-the write-back of its last visit is done. A tick that comes while a sweep
-runs is not taken, and sets ``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``.
+write-back is taken, although ``STATUS.SWEEP_BUSY`` reads 1 up to and
+including that cycle. At each tick the sweep visits every stream once, in
+increasing handle order. A sweep ends when the write-back of its last visit is
+done. A tick that comes while a sweep runs is not taken, and sets
+``STATUS.OVERRUN`` and ``IRQ_STATUS.OVERRUN``.
 
 The sweep ends within 4,096 cycles of its tick, so an overrun never happens
 with a legal ``TICK_CYCLES``, while no channel brings more than one request
@@ -2009,9 +2010,9 @@ A command is written to ``CMD`` with the opcode in bits [2:0] and the handle
 in bits [15:8]. It runs as one operation in the pipeline, atomic with respect
 to the frames of the stream: each frame sees the stream wholly before or
 wholly after it. ``STATUS.CMD_BUSY`` is set from the ``CMD`` write until the
-operation writes back. ``IRQ_STATUS.CMD_DONE`` is set in the cycle in which
-the command's answer would appear if it were a frame request, that is
-``OP_ANSWER_LAG`` cycles after its issue.
+operation writes back. ``IRQ_STATUS.CMD_DONE`` is set in the write-back
+cycle, ``OP_WRITE_LAG`` cycles after the issue, so it reads 1 from the cycle
+in which the command's answer would appear if it were a frame request.
 
 .. list-table::
    :header-rows: 1
@@ -2164,9 +2165,9 @@ up to and including the write-back cycle of the running command, and accepted
 from the next cycle on.
 
 A set of an ``IRQ_STATUS`` bit by the unit in the setup cycle of a write of 1
-to it leaves the bit set. ``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` one
-cycle later. Refusal codes: 1 ``BUSY``, 2 ``OPCODE``, 3 ``RANGE``, 4
-``STRB``, 5 ``ADDR``.
+to it leaves the bit set (a bit set in cycle X reads 1 from cycle X + 1).
+``o_irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later. Refusal codes:
+1 ``BUSY``, 2 ``OPCODE``, 3 ``RANGE``, 4 ``STRB``, 5 ``ADDR``.
 
 Pipeline and order
 ------------------
