@@ -2334,8 +2334,10 @@ its own synchronous active-low reset: ``i_rst_n`` for the core,
 but the Gray event count crosses a domain, and it crosses only through
 ``sag_sync``.
 
-The core reset clears the time to zero (seconds, nanoseconds and fraction),
-makes the time invalid, clears the step count, turns the servo off with a zero
+The core reset clears the time to zero (seconds, nanoseconds and fraction).
+The first cycle after ``i_rst_n`` rises shows T = 0 and the clock runs from
+it, so the next cycle shows one nominal increment. The reset also makes the
+time invalid, clears the step count, turns the servo off with a zero
 integral and adjustment, empties the FIFO and the Sync table, clears every
 counter, and returns every register to its reset value. While ``i_rst_n`` is
 low, ``o_pready`` and every report ready are low, so APB transfers and reports
