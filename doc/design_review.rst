@@ -537,9 +537,11 @@ against the reference model.
        on, channel 0 took S again at every eighth cycle and channel 1 was
        never granted.
      - high
-     - The turn is held by a source that waits for its stream, and the slot
-       stays empty. Every source then issues within 8 x (``PORTS`` + 1) + 7
-       cycles, which the model proves at its size.
+     - A source found by the search that waits for its stream stops the
+       issue of that cycle instead of being skipped, and the next issue cycle
+       searches again from the last source granted. Every source then issues
+       within 8 x (``PORTS`` + 1) + 7 cycles, which the model proves at its
+       size.
      - ``make model`` (pipeline model), ``tb_frer_top.frer_arb_turn``
    * - MC2
      - With every channel requesting in every cycle that its ready is high,
