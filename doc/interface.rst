@@ -1283,7 +1283,14 @@ cycles before cycle k, and ``8 * (bytes + 20)`` ns is at most the time until
 its gate closes as it stands at the first bit, at the end of cycle k. That
 time is the time until close of cycle k - 1 less the lengths in ns of cycles
 k - 1 and k, so a frame that passes the check ends at or before the close.
-The highest such class starts. A preemptable frame starts when its head was
+While a preemptable frame is in progress, an express frame can wait for its
+non-preemptable remainder, so the check then needs ``8 * (bytes + 20) +
+HOLD_ADVANCE`` ns instead, with the ``HOLD_ADVANCE`` latched by the last
+commit. A preemptable frame is in progress in cycle k - 1 when
+``i_mm_pre_busy`` is high in it or a preemptable frame was started in cycle
+k - 1 or k - 2. A scheduled class is exempt while ``o_hold`` is high in cycle
+k - 1, because hold rises ``HOLD_ADVANCE`` ns ahead of its window. The
+highest class that passes starts. A preemptable frame starts when its head was
 valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
 preemptable frame was started in the two cycles before cycle k and no express
 frame starts in cycle k, highest class first. A preemptable frame needs no

@@ -21,12 +21,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
-   * - ``tb_top.first_switch_head_window seed=3``
-     - On port 4, a 563-byte class 5 express frame popped about 5,080 ns
-       before the first boundary, which the length check fits, waits 702 ns
-       for a preemptable fragment on the wire and ends 290 ns into the class
-       6 window at slot 0. See the weakness on express frames behind a
-       preemptable fragment.
 
 Not built yet
 -------------
@@ -148,21 +142,20 @@ Weaknesses
        The earlier attempts (commits 363c225 and 9525c82) were stopped after
        80 and 76 minutes. Coverage and the top-level tests, which run every
        test twice between them, must cost less.
-   * - Express frames behind a preemptable fragment
-     - The length check takes the first bit at the edge after the pop, but
-       an express frame popped while hold is low and a preemptable fragment
-       is on the wire waits for that fragment's remainder. An express frame
-       of a class that is open in free time can then run into the next
-       window, by up to the remainder. Hold does not prevent it, because it
-       rises only ``HOLD_ADVANCE`` before the window. This was seen at the
-       first switch after reset (``tb_top.first_switch_head_window`` on seed
-       3) and is inferred for any window, and no test aims at it.
+   * - Scheduled express frames under a late hold
+     - The length check gives a scheduled class no allowance for a
+       preemptable remainder while hold is high, because hold rises
+       ``HOLD_ADVANCE`` before its window. Where hold rises inside the
+       window instead, as when a resynchronization ends there, such a frame
+       can wait for a remainder and run past the window's end. This follows
+       from reading the design, and no test aims at it.
    * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
      - The specification accepts 64 ns or more, but a preemptable frame can
        only be held once its non-preemptable remainder has gone out (about
        1,080 ns at 1 Gb/s in the testbench's MAC merge model), so a smaller
-       value lets a fragment reach into an express window. The seeded tests
-       draw it from 1,280 ns.
+       value lets a fragment reach into an express window. The length check
+       of an express frame behind a preemptable frame adds the same value, so
+       it falls short as well. The seeded tests draw it from 1,280 ns.
    * - Reach of the random tests
      - ``tb_top.traffic_random`` sends one frame per instance of each placed
        stream in stretches under 1 ms, 4 to 71 scheduled starts per seed. In

@@ -570,22 +570,23 @@ module sag_top
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     sag_tx_sel u_tx (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_gate       (o_gate_state[p]),
-        .i_hold       (o_hold[p]),
-        .i_close_sched(close_sched[p]),
-        .i_close_other(close_other[p]),
-        .i_next_inc   (next_inc),
-        .i_sched      (act_sched[p]),
-        .i_express    (cfg.port_cfg[p].express),
-        .i_q_valid    (i_q_valid[p]),
-        .i_q_len      (i_q_len[p]),
-        .o_q_pop      (o_q_pop[p]),
-        .o_tx_express (o_tx_express[p]),
-        .i_mm_exp_busy(i_mm_exp_busy[p]),
-        .i_mm_pre_busy(i_mm_pre_busy[p]),
-        .o_overrun    (overrun[p])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_gate        (o_gate_state[p]),
+        .i_hold        (o_hold[p]),
+        .i_close_sched (close_sched[p]),
+        .i_close_other (close_other[p]),
+        .i_next_inc    (next_inc),
+        .i_sched       (act_sched[p]),
+        .i_express     (cfg.port_cfg[p].express),
+        .i_hold_advance(ccfg.hold_advance),
+        .i_q_valid     (i_q_valid[p]),
+        .i_q_len       (i_q_len[p]),
+        .o_q_pop       (o_q_pop[p]),
+        .o_tx_express  (o_tx_express[p]),
+        .i_mm_exp_busy (i_mm_exp_busy[p]),
+        .i_mm_pre_busy (i_mm_pre_busy[p]),
+        .o_overrun     (overrun[p])
     );
   end
 

@@ -14,6 +14,7 @@ module sag_tx_sel
     input logic [ 7:0] i_next_inc,
     input logic [ 7:0] i_sched,
     input logic [ 7:0] i_express,
+    input logic [15:0] i_hold_advance,
 
     // Queue heads
     input  logic [7:0]              i_q_valid,
@@ -27,15 +28,22 @@ module sag_tx_sel
     output logic o_overrun
 );
 
-  // Register the queue heads with their wire time
-  logic [7:0]       head_valid_r;
-  logic [7:0][15:0] head_wire_r;
+  // Preamble and inter-packet gap
+  localparam int unsigned OVERHEAD_NS = 8 * 20;
+
+  // Register the queue heads with their wire time, alone and with the remainder allowance
+  logic [ 7:0]       head_valid_r;
+  logic [ 7:0][15:0] head_wire_r;
+  logic [ 7:0][16:0] head_wait_r;
+  logic [16:0]       allowance_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= '0;
+      allowance_r  <= '0;
     end else begin
       head_valid_r <= i_q_valid;
+      allowance_r  <= 17'(i_hold_advance) + 17'(OVERHEAD_NS);
     end
   end
 
@@ -64,6 +72,9 @@ module sag_tx_sel
   logic       pre_started_r;
   logic [7:0] fresh;
   logic [7:0] fits;
+  logic [7:0] fits_wait;
+  logic [7:0] remainder;
+  logic       pre_on_wire;
   logic [7:0] exp_ready;
   logic [7:0] pre_ready;
   logic       exp_free;
@@ -75,22 +86,31 @@ module sag_tx_sel
 
     assign bytes_ifg = i_q_len[c] + BYTES_W'(20);
 
+    // Add the allowance to the bare length so that the wait sum needs one adder as well
     always_ff @(posedge i_clk) begin
       head_wire_r[c] <= {2'b00, bytes_ifg, 3'b000};
+      head_wait_r[c] <= {3'b000, i_q_len[c], 3'b000} + allowance_r;
     end
 
     // Measure from the first bit, which leaves at the end of the cycle of the pop
-    assign close_ns = i_sched[c] ? close_sched_pop : close_other_pop;
-    assign fits[c]  = head_wire_r[c] + 16'(i_next_inc) <= close_ns;
+    assign close_ns     = i_sched[c] ? close_sched_pop : close_other_pop;
+    assign fits[c]      = head_wire_r[c] + 16'(i_next_inc) <= close_ns;
+    assign fits_wait[c] = head_wait_r[c] + 17'(i_next_inc) <= 17'(close_ns);
   end
+
+  // A preemptable frame in progress can send its remainder ahead of an express frame. Hold
+  // stops that for the scheduled classes, because it rises HOLD_ADVANCE ahead of their window.
+  assign pre_on_wire = i_mm_pre_busy || (pop_r != '0 && !express_r) || pre_started_r;
+  assign remainder = {8{pre_on_wire}} & ~({8{i_hold}} & i_sched);
 
   // A class popped in this or the previous cycle still shows its old head. Each channel waits
   // two cycles after its own pop, because the MAC merge sublayer may raise busy only then.
-  assign fresh     = ~(pop_r | popped_r);
-  assign exp_free  = !i_mm_exp_busy && !express_r && !exp_started_r;
-  assign pre_free  = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r) && !pre_started_r;
+  assign fresh = ~(pop_r | popped_r);
+  assign exp_free = !i_mm_exp_busy && !express_r && !exp_started_r;
+  assign pre_free = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r) && !pre_started_r;
 
-  assign exp_ready = head_valid_r & fresh & i_gate & i_express & fits & {8{exp_free}};
+  assign exp_ready = head_valid_r & fresh & i_gate & i_express & {8{exp_free}}
+      & ((remainder & fits_wait) | (~remainder & fits));
   assign pre_ready = head_valid_r & fresh & i_gate & ~i_express & {8{pre_free}};
 
   // Pick the highest class, express first

@@ -22,6 +22,7 @@ module tb_tx_sel;
   logic [ 7:0]              next_inc;
   logic [ 7:0]              sched;
   logic [ 7:0]              express;
+  logic [15:0]              hold_advance;
   logic [ 7:0]              q_valid;
   logic [ 7:0][BYTES_W-1:0] q_len;
   logic [ 7:0]              q_pop;
@@ -40,6 +41,7 @@ module tb_tx_sel;
       .i_next_inc   (next_inc),
       .i_sched      (sched),
       .i_express    (express),
+      .i_hold_advance(hold_advance),
       .i_q_valid    (q_valid),
       .i_q_len      (q_len),
       .o_q_pop      (q_pop),
@@ -61,6 +63,7 @@ module tb_tx_sel;
   int unsigned       n_overruns;
   int unsigned       n_fit_refused;
   int unsigned       n_stale_refused;
+  int unsigned       n_wait_refused;
   bit          [7:0] m_head_valid;
   int unsigned       m_head_wire[8];
   int unsigned       m_inc;
@@ -80,6 +83,13 @@ module tb_tx_sel;
     return (close > m_inc + int'(next_inc)) ? close - m_inc - int'(next_inc) : 0;
   endfunction
 
+  // Wire time plus the allowance for a preemptable remainder ahead of the frame
+  function automatic int unsigned wire_needed(int c);
+    bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
+    bit exempt = sched[c] && hold;
+    return m_head_wire[c] + ((pre_in_progress && !exempt) ? int'(hold_advance) : 0);
+  endfunction
+
   // Selection decided in this cycle for the next one
   function automatic void model_pick(output logic [7:0] pop, output bit is_exp);
     bit [7:0] fresh = ~(m_pop | m_popped);
@@ -87,7 +97,7 @@ module tb_tx_sel;
     is_exp = 0;
     for (int c = 7; c >= 0; c--) begin
       if (m_head_valid[c] && fresh[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp
-          && !m_exp_prev && m_head_wire[c] <= close_at_pop(c)) begin
+          && !m_exp_prev && wire_needed(c) <= close_at_pop(c)) begin
         pop[c] = 1'b1;
         is_exp = 1;
         return;
@@ -145,6 +155,7 @@ module tb_tx_sel;
         if (m_head_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp && !m_exp_prev) begin
           if (m_pop[c] || m_popped[c]) n_stale_refused++;
           else if (m_head_wire[c] > close_at_pop(c)) n_fit_refused++;
+          else if (wire_needed(c) > close_at_pop(c)) n_wait_refused++;
         end
       end
 
@@ -179,6 +190,7 @@ module tb_tx_sel;
     next_inc    = 8'd2;
     sched       = '0;
     express     = '0;
+    hold_advance = 16'd1024;
     q_valid     = '0;
     q_len       = '{default: 11'd64};
     mm_exp_busy = 1'b0;
@@ -372,9 +384,64 @@ module tb_tx_sel;
     flush();
   endtask
 
+  task automatic test_remainder();
+    int unsigned wire_ns = 8 * (400 + 20);
+    int unsigned need_ns = wire_ns + 1024 + 2 * 2;
+    $display("remainder: express frames allow HOLD_ADVANCE for a preemptable frame in progress");
+    idle_inputs();
+    express  = 8'hA0;
+    sched    = 8'h80;
+    gate     = 8'hFF;
+    q_len[7] = 11'd400;
+    q_len[5] = 11'd400;
+    step(1);
+
+    // Unscheduled express class behind a busy preemptable channel
+    mm_pre_busy = 1'b1;
+    close_other = 16'(need_ns);
+    q_valid = 8'h20;
+    expect_pop(8'h20, 1, "other class with the allowance at the limit");
+    flush();
+    close_other = 16'(need_ns - 1);
+    q_valid = 8'h20;
+    expect_pop(8'h00, 0, "other class one ns short of the allowance");
+    hold = 1'b1;
+    expect_pop(8'h00, 0, "other class short while hold is high", 1);
+    hold = 1'b0;
+    mm_pre_busy = 1'b0;
+    expect_pop(8'h20, 1, "other class without a preemptable frame", 1);
+    flush();
+
+    // Preemptable frame started before busy rises
+    close_other = 16'(need_ns - 1);
+    q_valid = 8'h01;
+    expect_pop(8'h01, 0, "preemptable start");
+    q_valid = 8'h21;
+    expect_pop(8'h00, 0, "express waits in the cycle after the preemptable start", 1);
+    expect_pop(8'h00, 0, "express waits two cycles after the preemptable start", 1);
+    expect_pop(8'h20, 1, "express once the start is three cycles old", 1);
+    flush();
+
+    // Scheduled class exempt under hold only
+    mm_pre_busy = 1'b1;
+    close_other = 16'd0;
+    close_sched = 16'(need_ns - 1);
+    hold = 1'b1;
+    q_valid = 8'h80;
+    expect_pop(8'h80, 1, "scheduled class under hold needs no allowance");
+    flush();
+    hold = 1'b0;
+    q_valid = 8'h80;
+    expect_pop(8'h00, 0, "scheduled class without hold needs the allowance");
+    close_sched = 16'(need_ns);
+    expect_pop(8'h80, 1, "scheduled class without hold at the limit", 1);
+    flush();
+  endtask
+
   task automatic test_random(int unsigned n);
     $display("random: %0d cycles against the model", n);
     idle_inputs();
+    hold_advance = 16'(64 + $urandom % 4000);
     repeat (n) begin
       step(1);
       gate        = 8'($urandom);
@@ -414,6 +481,7 @@ module tb_tx_sel;
     n_overruns = 0;
     n_fit_refused = 0;
     n_stale_refused = 0;
+    n_wait_refused = 0;
     void'($urandom(seed));
     $display("tb_tx_sel: test %s seed %0d", test, seed);
     idle_inputs();
@@ -428,6 +496,7 @@ module tb_tx_sel;
       "pre_spacing":    test_pre_spacing();
       "overrun":        test_overrun();
       "priority":       test_priority();
+      "remainder":      test_remainder();
       "random":         test_random(50_000);
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -436,14 +505,16 @@ module tb_tx_sel;
     endcase
     step(2);
     $display(
-        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by a popped head",
-        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_stale_refused);
+        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by the remainder, %0d by a popped head",
+        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_wait_refused,
+        n_stale_refused);
     if (errors == 0 && test == "overrun" && n_overruns != 1) begin
       errors++;
       $error("overrun: %0d pulses, wanted 1", n_overruns);
     end
     if (errors == 0 && test == "random" && (n_exp_pops == 0 || n_pre_pops == 0
-        || n_overruns == 0 || n_fit_refused == 0 || n_stale_refused == 0)) begin
+        || n_overruns == 0 || n_fit_refused == 0 || n_wait_refused == 0
+        || n_stale_refused == 0)) begin
       errors++;
       $error("random: a case was never reached");
     end
