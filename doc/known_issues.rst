@@ -27,6 +27,22 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
+   * - ``tb_top.express_behind_fragment``
+     - The class 5 frames with 56, 297 and 600 ns to spare in the length
+       check wait 638 ns behind the preemptable fragment and end 582, 340 and
+       37 ns after their gate closes, and the frames of the first two windows
+       are discarded. See the weakness on express frames behind a
+       preemptable fragment.
+   * - ``tb_frer_top.frer_history_shrink``
+     - A read after a write into generate mode with ``HISTORY`` 8 gives
+       ``RB5`` = 0x0FFF_FFFF, the history of the earlier ``HISTORY`` 28,
+       where the specification reads the bits at and above 8 as zero
+       (0x0000_00FF).
+   * - ``tb_frer_top.frer_overrun_full_load``
+     - The sweep's no-overrun assertion fails at each overrun, from the
+       second tick on, although the load is legal and the overrun is the
+       specified outcome. The test's own checks pass (both overrun flags set,
+       17,502 requests answered as the model gives).
 
 Not built yet
 -------------
@@ -156,7 +172,7 @@ Weaknesses
        window, by up to the remainder. Hold does not prevent it, because it
        rises only ``HOLD_ADVANCE`` before the window. This was seen at the
        first switch after reset (``tb_top.first_switch_head_window`` on seed
-       3) and is inferred for any window, and no test aims at it.
+       3) and inside a schedule (``tb_top.express_behind_fragment``).
    * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
      - The specification accepts 64 ns or more, but a preemptable frame can
        only be held once its non-preemptable remainder has gone out (about
@@ -211,8 +227,9 @@ FRER unit
    * - The sweep's no-overrun assertion assumes the ports' rate
      - The assertion in ``sag_frer_sweep`` holds while no channel brings more
        than one request per 358 cycles. A testbench that sends faster with
-       ticks running can fire it although no request is lost, so the tests
-       that do so keep the traffic away from the sweeps.
+       ticks running can fire it although no request is lost
+       (``tb_frer_top.frer_overrun_full_load``), so the other tests that do
+       so keep the traffic away from the sweeps.
    * - Ideal-clock margin of the FRER top depends on the build
      - Synthesis trades spare time for area, so the worst slack of its
        ideal-clock report (``paths.txt`` of ``make synth``) moves between

@@ -225,9 +225,25 @@ reach it.
      - ``tb_top.switch_step_back_after_boundary_cycle``
    * - Every output known after reset, in the netlist from an unknown state
      - ``tb_top.reset_outputs_known``
+   * - A class 5 express frame of an unscheduled class shown 60 ns after a
+       1,522-byte preemptable frame starts, about 10 us before a window, with
+       56 to 3,000 ns to spare in the length check
+     - ``tb_top.express_behind_fragment``
 
 The findings of the design review and their tests are in the design review
 table.
+
+``tb_top.express_behind_fragment`` opens class 5 as express in the free time
+of port 1, ahead of a 200-byte stream window every 500 us. Before each of five
+windows it starts a 1,522-byte preemptable frame about 10 us ahead, and 60 ns
+later it shows a class 5 head whose wire time leaves about 56, 300, 600,
+1,100 or 3,000 ns of the time until close at its pop (the byte count rounds
+each to 8 ns). The MAC merge model then makes the express frame wait for a
+fragment of 64 bytes, its mCRC and the inter-packet gap (638 ns). A class 5 frame that starts before the window
+must end by the window start, one that waits must start after the window, and
+the window's own frame must start within ``START_GUARD``. With 3,000 ns to
+spare the frame must go out before the window, because it fits behind any
+non-preemptable remainder that ``HOLD_ADVANCE`` (1,024 ns) allows for.
 
 The three ``target_babble_full`` tests load a sprayer list of 208 streams on
 all eight ports. Each egress port has seven clusters of abutting windows with
@@ -665,7 +681,9 @@ the tick for streams without traffic in the sweep's window, so tests that
 need timers keep the frames of those streams away from that window. Every
 answer field is compared, and after each test and each mid-traffic command
 every stream in use is read back and its configuration, state and eight
-counters are compared with the model. The monitors also check the answer
+counters are compared with the model. The model gives the state as a read
+shows it, with the history bits at and above ``HISTORY`` as zero in every
+mode. The monitors also check the answer
 bound of 88 cycles, the parity of the issue cycles and the order of answers
 per channel.
 
@@ -734,6 +752,19 @@ smoke set of eight tests.
    * - ``frer_reset_outputs_known``
      - the reset values of the outputs, registers and streams, also run on
        the netlist from X (see Netlist tests)
+   * - ``frer_history_shrink``
+     - a vector stream with ``HISTORY`` 28 passes 40 numbers over two paths,
+       then is written into generate mode with ``HISTORY`` 8, back to 28,
+       and into off mode with 0, with a read after each write, so that
+       ``RB5`` shows only the history bits below ``HISTORY`` of the kept
+       recovery state
+   * - ``frer_overrun_full_load``
+     - every channel requests in every cycle that its ready is high, on one
+       generate stream each, with ``TICK_CYCLES`` 4,096 for eight ticks. A
+       sweep then waits a round of nine sources at each visit, at least
+       4,608 cycles at 256 streams, so ``STATUS.OVERRUN`` and
+       ``IRQ_STATUS.OVERRUN`` must be set, no assertion may fail, and every
+       request must be answered as the model gives
 
 ``tb_frer_recover`` runs the recovery datapath alone against the same model
 on random and directed operation sequences, at 8 and at 2 ports.

@@ -1815,6 +1815,103 @@
       edge_frames(stream_handle(172), middle, 16'(draw("middle_first", 40_000, 0, 65_535)), 0);
     endtask
 
+    // History read back after a write into generate mode with a shorter HISTORY
+    task t_history_shrink();
+      int unsigned stream;
+      logic [31:0] history_word;
+      longint start;
+      bench_start("frer_history_shrink");
+      apb_write(FA_CTRL, 0, "CTRL");
+      stream = stream_handle(180);
+
+      // Pass 40 numbers over two paths with a history of 28
+      set_cfg(stream, make_cfg(MODE_RECOVER, ALG_VECTOR, 28, 2));
+      start = cycle + 20;
+      plan_paths(stream, '{0, 1}, '{0, 17}, 16'd1000, 40, start, 40.0);
+      wait_drain();
+      expect_once(stream, 16'd1000, 40, 1, "history 28");
+      note($sformatf("model history after 40 numbers 0x%08h", m_state[stream].history));
+      read_stream(stream, "recover mode, history 28");
+
+      // Narrow the history in generate mode, which keeps the recovery state
+      set_cfg(stream, make_cfg(MODE_GENERATE, ALG_VECTOR, 8, 2));
+      history_word = ref_state_view(m_cfg[stream], m_state[stream]).history;
+      note($sformatf("model RB5 with HISTORY 8 in generate mode 0x%08h", history_word));
+      check(history_word == 32'h0000_00ff,
+            $sformatf("model RB5 0x%08h, the eight bits below HISTORY expected", history_word));
+      read_stream(stream, "generate mode, history 8");
+
+      // Widen it again, and the kept bits read back
+      set_cfg(stream, make_cfg(MODE_GENERATE, ALG_VECTOR, 28, 2));
+      read_stream(stream, "generate mode, history 28");
+
+      // Off mode with no history at all
+      set_cfg(stream, make_cfg(MODE_OFF, ALG_VECTOR, 0, 2));
+      read_stream(stream, "off mode, history 0");
+    endtask
+
+    // Every channel requesting in every cycle that it is ready, at the shortest tick period.
+    // The sweep then waits for every channel at each of its issues, so it runs past the next
+    // tick, which must be counted as an overrun and lose no request.
+    task t_overrun_full_load();
+      longint sweep;
+      longint stop;
+      longint answers_before;
+      int unsigned sent_before[PORTS];
+      int unsigned sent_total;
+      int unsigned frames;
+      logic [31:0] digest;
+      logic [31:0] status;
+      longint round;
+      bench_start("frer_overrun_full_load");
+      quiet_enable = 0;
+      apb_write(FA_CTRL, 0, "CTRL");
+
+      // One generate stream per channel, which a sweep visit leaves unchanged
+      for (int p = 0; p < PORTS; p++)
+        set_cfg(stream_handle(200 + p), make_cfg(MODE_GENERATE, ALG_VECTOR, 0, 0, 8'h0f, 8'h03));
+
+      // Saturate every channel
+      answers_before = answers;
+      for (int p = 0; p < PORTS; p++) begin
+        port_tally(p, frames, digest);
+        sent_before[p] = frames;
+        port_babble(p, 1, 1, stream_handle(200 + p), 16'(100 * p), 1, 1.0);
+      end
+      wait_cycles(200);
+      apb_expect(FA_STATUS, 0, 32'h8, "STATUS.OVERRUN before the ticks");
+      set_ticks(TICK_CYCLES_MIN, 1);
+
+      // A source waits a round of every other busy source, two cycles an issue
+      round = 2 * (PORTS + 1);
+      note($sformatf("sweep of %0d streams needs at least %0d cycles at this load, ticks every %0d",
+                     STREAMS, round * STREAMS, TICK_CYCLES_MIN));
+      measure_sweep(sweep);
+      if (sweep >= 0) note($sformatf("first sweep at full load took %0d cycles from its tick", sweep));
+      if (round * STREAMS > TICK_CYCLES_MIN) m_overrun = 1;
+      stop = tick_next + 6 * longint'(TICK_CYCLES_MIN);
+      while (cycle < stop) wait_cycles(1);
+
+      // Stop, drain and count
+      for (int p = 0; p < PORTS; p++) port_babble(p, 0, 1, stream_handle(200 + p), 0, 1, 1.0);
+      wait_drain();
+      sent_total = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        port_tally(p, frames, digest);
+        sent_total += frames - sent_before[p];
+      end
+      note($sformatf("%0d requests sent, %0d answered", sent_total, answers - answers_before));
+      check(answers - answers_before == longint'(sent_total),
+            $sformatf("%0d requests sent, %0d answered", sent_total, answers - answers_before));
+      apb_read(FA_STATUS, status, "STATUS");
+      note($sformatf("STATUS 0x%08h after the load", status));
+      apb_expect(FA_STATUS, {28'd0, m_overrun, 3'b000}, 32'h8, "STATUS.OVERRUN");
+      apb_expect(FA_IRQ_STATUS, {29'd0, m_overrun, 2'b00}, 32'h4, "IRQ_STATUS.OVERRUN");
+      m_irq_status[IRQ_OVERRUN] = m_overrun;
+      set_ticks(TICK_CYCLES_RESET, 0);
+      wait_cycles(SWEEP_MAX + quiet_lead);
+    endtask
+
     // Run the test of the given name
     task dispatch(string name, output bit found);
       found = 1;
@@ -1839,6 +1936,8 @@
         "frer_latent_irq": t_latent_irq();
         "frer_sizes": t_sizes();
         "frer_history_edges": t_history_edges();
+        "frer_history_shrink": t_history_shrink();
+        "frer_overrun_full_load": t_overrun_full_load();
         default: found = 0;
       endcase
     endtask

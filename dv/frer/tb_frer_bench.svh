@@ -557,7 +557,7 @@
       apb_expect(FA_CMD, m_cmd_reg, '1, {what, " CMD"});
       apb_expect(FA_UNCONF_COUNT, m_unconf, '1, {what, " UNCONF_COUNT"});
       apb_expect(FA_IRQ_STATUS, {29'd0, m_irq_status}, 32'h6, {what, " IRQ_STATUS"});
-      apb_expect(FA_STATUS, 32'h1, 32'hb, {what, " STATUS"});
+      apb_expect(FA_STATUS, {28'd0, m_overrun, 3'b001}, 32'hb, {what, " STATUS"});
       if (m_latent_fails != 0) apb_expect(FA_LATENT_STREAM, {24'd0, m_latent_stream}, 32'hff,
                                           {what, " LATENT_STREAM"});
     endtask

@@ -37,6 +37,7 @@
   logic [31:0]    m_cmd_reg;
   logic [31:0]    m_stage[CFG_WORDS];
   logic [7:0]     m_latent_stream;
+  bit             m_overrun;
   int unsigned    m_latent_fails;
   int unsigned    latent_fail_sweep[$];
   int unsigned    latent_fail_stream[$];
@@ -135,6 +136,7 @@
     m_cmd_reg = '0;
     for (int w = 0; w < CFG_WORDS; w++) m_stage[w] = '0;
     m_latent_stream = '0;
+    m_overrun = 0;
     m_latent_fails = 0;
     latent_fail_sweep.delete();
     latent_fail_stream.delete();
@@ -155,8 +157,10 @@
 
   // Read-back words of one stream
   function automatic void stream_words(int unsigned s, output logic [31:0] words[RB_WORDS]);
+    frer_state_t view;
+    view = ref_state_view(m_cfg[s], m_state[s]);
     for (int w = 0; w < CFG_WORDS; w++) words[w] = m_cfg[s][32*w+:32];
-    for (int w = 0; w < STATE_WORDS; w++) words[CFG_WORDS+w] = m_state[s][32*w+:32];
+    for (int w = 0; w < STATE_WORDS; w++) words[CFG_WORDS+w] = view[32*w+:32];
     for (int w = 0; w < COUNTERS; w++) words[CFG_WORDS+STATE_WORDS+w] = m_cnt[s][w];
   endfunction
 
