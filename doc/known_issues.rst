@@ -21,12 +21,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
-   * - ``tb_top.express_behind_fragment``
-     - The class 5 frames with 56, 297 and 600 ns to spare in the length
-       check wait 638 ns behind the preemptable fragment and end 582, 340 and
-       37 ns after their gate closes, and the frames of the first two windows
-       are discarded. See the weakness on express frames behind a
-       preemptable fragment.
    * - ``tb_frer_top.frer_history_shrink``
      - A read after a write into generate mode with ``HISTORY`` 8 gives
        ``RB5`` = 0x0FFF_FFFF, the history of the earlier ``HISTORY`` 28,
