@@ -21,16 +21,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
-   * - ``tb_frer_top.frer_history_shrink``
-     - A read after a write into generate mode with ``HISTORY`` 8 gives
-       ``RB5`` = 0x0FFF_FFFF, the history of the earlier ``HISTORY`` 28,
-       where the specification reads the bits at and above 8 as zero
-       (0x0000_00FF).
-   * - ``tb_frer_top.frer_overrun_full_load``
-     - The sweep's no-overrun assertion fails at each overrun, from the
-       second tick on, although the load is legal and the overrun is the
-       specified outcome. The test's own checks pass (both overrun flags set,
-       17,502 requests answered as the model gives).
 
 Not built yet
 -------------
@@ -211,12 +201,6 @@ FRER unit
        property, and at legal ``TICK_CYCLES`` no overrun is reached. The
        wrapper reads four internal registers of the arbiter and the sweep by
        name.
-   * - The sweep's no-overrun assertion assumes the ports' rate
-     - The assertion in ``sag_frer_sweep`` holds while no channel brings more
-       than one request per 358 cycles. A testbench that sends faster with
-       ticks running can fire it although no request is lost
-       (``tb_frer_top.frer_overrun_full_load``), so the other tests that do
-       so keep the traffic away from the sweeps.
    * - Ideal-clock margin of the FRER top depends on the build
      - Synthesis trades spare time for area, so the worst slack of its
        ideal-clock report (``paths.txt`` of ``make synth``) moves between

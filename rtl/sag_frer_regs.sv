@@ -90,11 +90,16 @@ module sag_frer_regs
     return clean;
   endfunction
 
-  function automatic frer_state_t state_clean(input frer_state_t state);
+  // Clear reserved bits and history bits at and above the stream's history length
+  function automatic frer_state_t state_clean(input frer_state_t state,
+                                              input logic [HIST_LEN_W-1:0] history);
     frer_state_t clean;
     clean             = state;
     clean.reserved_0b = '0;
     clean.reserved_0c = '0;
+    for (int i = 0; i < int'(HISTORY_MAX); i++) begin
+      clean.history[i] = state.history[i] && (HIST_LEN_W'(i) < history);
+    end
     return clean;
   endfunction
 
@@ -341,7 +346,7 @@ module sag_frer_regs
       rb_counters_r <= '0;
     end else if (rb_capture) begin
       rb_cfg_r      <= cfg_clean(i_rb_cfg);
-      rb_state_r    <= state_clean(i_rb_state);
+      rb_state_r    <= state_clean(i_rb_state, i_rb_cfg.history);
       rb_counters_r <= i_rb_counters;
     end
   end

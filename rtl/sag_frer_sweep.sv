@@ -146,11 +146,6 @@ module sag_frer_sweep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !o_visit_valid);
   a_start_or_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start && overrun));
-
-  // A legal period leaves room for every sweep
-  a_no_overrun_at_legal_period :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    overrun |-> i_tick_cycles < TICK_CYCLES_MIN);
 `endif
 
 endmodule

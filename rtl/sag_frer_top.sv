@@ -341,6 +341,47 @@ module sag_frer_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         shadow_count_r < (SHADOW_W + 1)'(SHADOW_DEPTH) || !accept);
   end
+
+  // Measure the gap between accepted requests of each channel
+  localparam int unsigned RATE_CYCLES = 358;
+  localparam int unsigned RATE_W = $clog2(RATE_CYCLES + 1);
+
+  logic [PORTS-1:0] fast;
+  logic             burst_r;
+
+  for (genvar c = 0; c < PORTS; c++) begin : g_rate
+    logic [RATE_W-1:0] gap_r;
+    logic              accept;
+
+    assign accept  = i_req_valid[c] && o_req_ready[c];
+    assign fast[c] = accept && (gap_r < RATE_W'(RATE_CYCLES));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        gap_r <= RATE_W'(RATE_CYCLES);
+      end else if (accept) begin
+        gap_r <= RATE_W'(1);
+      end else if (gap_r < RATE_W'(RATE_CYCLES)) begin
+        gap_r <= gap_r + 1'b1;
+      end
+    end
+  end
+
+  // Note a faster channel since the start of the running sweep, the start cycle included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_r <= 1'b0;
+    end else if (u_sweep.start) begin
+      burst_r <= fast != '0;
+    end else if (fast != '0) begin
+      burst_r <= 1'b1;
+    end
+  end
+
+  // A legal period leaves room for every sweep at the ports' rate
+  a_no_overrun_at_legal_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_sweep.overrun |-> tick_cycles < TICK_CYCLES_MIN || burst_r || fast != '0);
 `endif
 
 endmodule

@@ -215,8 +215,13 @@ module tb_frer_regs_harness
     endcase
   endfunction
 
-  function automatic logic [31:0] st_mask(input int k);
-    return (k == 0) ? 32'h3F03_FFFF : 32'hFFFF_FFFF;
+  // Reserved state bits, and history bits at and above the HISTORY of the same read, read as zero
+  function automatic logic [31:0] st_mask(input int k, input int history);
+    logic [31:0] below = '0;
+    for (int i = 0; i < 32; i++) below[i] = i < history;
+    if (k == 0) return 32'h3F03_FFFF;
+    if (k == 1) return below;
+    return 32'hFFFF_FFFF;
   endfunction
 
   function automatic bit cfg_legal(input logic [3:0][31:0] c);
@@ -406,7 +411,8 @@ module tb_frer_regs_harness
         rb_seen         = {rb_counters, rb_state, rb_cfg};
         if (cmd_word_m[2:0] == 3'd5) begin
           for (int k = 0; k < 4; k++) rb_m[k] = rb_seen[k] & cfg_mask(k);
-          for (int k = 0; k < 5; k++) rb_m[4+k] = rb_seen[4+k] & st_mask(k);
+          for (int k = 0; k < 5; k++)
+            rb_m[4+k] = rb_seen[4+k] & st_mask(k, int'(rb_seen[0][13:8]));
           for (int k = 9; k < 17; k++) rb_m[k] = rb_seen[k];
         end
       end
@@ -1162,7 +1168,7 @@ module tb_frer_regs_harness
       handle = $urandom_range(STREAMS - 1, 0);
       run_cmd(5, handle);
       for (int k = 0; k < 4; k++) want[k] = rb_seen[k] & cfg_mask(k);
-      for (int k = 0; k < 5; k++) want[4+k] = rb_seen[4+k] & st_mask(k);
+      for (int k = 0; k < 5; k++) want[4+k] = rb_seen[4+k] & st_mask(k, int'(rb_seen[0][13:8]));
       for (int k = 9; k < 17; k++) want[k] = rb_seen[k];
 
       // Other commands leave the words alone
