@@ -1941,7 +1941,8 @@ Each such position that is clear and below ``FILL`` counts one lost number.
 ``FILL`` then becomes the smaller of ``FILL + delta`` and ``H``. So a number
 older than the first one accepted after a SequenceRecoveryReset is never
 counted as lost, and a number that falls out of the window unseen is counted
-exactly once. History bits at and above ``H`` read as zero.
+exactly once. History bits at and above ``H`` read as zero, and ``FILL``
+reads as at most ``H``.
 
 Match recovery, with ``TAKE_ANY`` clear, drops a frame whose ``delta`` is 0 as
 a duplicate (discarded), and passes every other frame, setting ``REC_SEQ`` to

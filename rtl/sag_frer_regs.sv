@@ -100,6 +100,9 @@ module sag_frer_regs
     for (int i = 0; i < int'(HISTORY_MAX); i++) begin
       clean.history[i] = state.history[i] && (HIST_LEN_W'(i) < history);
     end
+    if (state.fill > FILL_W'(history)) begin
+      clean.fill = FILL_W'(history);
+    end
     return clean;
   endfunction
 

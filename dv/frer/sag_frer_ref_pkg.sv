@@ -269,12 +269,14 @@ package sag_frer_ref_pkg;
     endcase
   endfunction
 
-  // State as a read command shows it, with history bits at and above HISTORY as zero in
-  // every mode, because off and generate mode keep the recovery state but not its window
+  // State as a read command shows it, with history bits at and above HISTORY as zero and FILL
+  // at most HISTORY in every mode, because off and generate mode keep the recovery state but not
+  // its window
   function automatic frer_state_t ref_state_view(frer_cfg_t cfg, frer_state_t state);
     frer_state_t view;
     view = state;
     for (int n = 0; n < HISTORY_MAX; n++) if (n >= int'(cfg.history)) view.history[n] = 1'b0;
+    if (view.fill > cfg.history) view.fill = cfg.history;
     return view;
   endfunction
 

@@ -224,6 +224,14 @@ module tb_frer_regs_harness
     return 32'hFFFF_FFFF;
   endfunction
 
+  // State word as read, with FILL no larger than the HISTORY of the same read
+  function automatic logic [31:0] st_view(input int k, input logic [31:0] word, input int history);
+    logic [31:0] view;
+    view = word & st_mask(k, history);
+    if (k == 0 && int'(view[29:24]) > history) view[29:24] = 6'(history);
+    return view;
+  endfunction
+
   function automatic bit cfg_legal(input logic [3:0][31:0] c);
     logic [1:0] mode = c[0][1:0];
     int history = int'(c[0][13:8]);
@@ -412,7 +420,7 @@ module tb_frer_regs_harness
         if (cmd_word_m[2:0] == 3'd5) begin
           for (int k = 0; k < 4; k++) rb_m[k] = rb_seen[k] & cfg_mask(k);
           for (int k = 0; k < 5; k++)
-            rb_m[4+k] = rb_seen[4+k] & st_mask(k, int'(rb_seen[0][13:8]));
+            rb_m[4+k] = st_view(k, rb_seen[4+k], int'(rb_seen[0][13:8]));
           for (int k = 9; k < 17; k++) rb_m[k] = rb_seen[k];
         end
       end
@@ -1168,7 +1176,7 @@ module tb_frer_regs_harness
       handle = $urandom_range(STREAMS - 1, 0);
       run_cmd(5, handle);
       for (int k = 0; k < 4; k++) want[k] = rb_seen[k] & cfg_mask(k);
-      for (int k = 0; k < 5; k++) want[4+k] = rb_seen[4+k] & st_mask(k, int'(rb_seen[0][13:8]));
+      for (int k = 0; k < 5; k++) want[4+k] = st_view(k, rb_seen[4+k], int'(rb_seen[0][13:8]));
       for (int k = 9; k < 17; k++) want[k] = rb_seen[k];
 
       // Other commands leave the words alone
