@@ -1200,11 +1200,18 @@ resynchronization starts when the increment lies outside ``INC_RANGE``, when
 the seconds field changes other than with that rollover, when ``BASE_NS``
 is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
 Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
-and looks up the active entry on every port. The gates and hold hold their
-state until it ends, and both times until close read zero meanwhile, so no
-express frame is chosen. It ends at most 64 cycles after the step appears at
-the input, or 128 cycles when a switch restarts its lookup, so every edge is
-back in its exact cycle within two slots. ``STATUS.synced``
+and looks up the active entry on every port. From the last output cycle ahead
+of a step or a rise of ``i_ptp_valid`` (c + ``TIME_LEAD`` - 1 for one
+presented in cycle c), and from the second cycle after the setup phase of a
+``BASE_NS`` write, the gates and hold keep their state and both times until
+close read zero until the resynchronization ends, so no express frame is
+chosen. Each port resumes its exact gates, hold and times until close when
+its own lookup ends, at most two cycles before ``o_cur_slot_valid`` rises. A
+window that opens less than ``HOLD_ADVANCE`` after a resynchronization ends
+has a shorter hold lead, so a preemptable fragment can delay its frame. The
+resynchronization ends at most 64 cycles after the step appears at the input,
+or 128 cycles when a switch restarts its lookup, so every edge is back in its
+exact cycle within two slots. ``STATUS.synced``
 is set while no resynchronization is in progress and time is valid or in
 holdover.
 

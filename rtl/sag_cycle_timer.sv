@@ -43,6 +43,7 @@ module sag_cycle_timer
     output logic             o_resync,
     output logic             o_lookup,
     input  logic             i_reseek,
+    output logic             o_freeze,
 
     // Time samples on their way to the outputs
     output ptp_t o_probe_time,
@@ -406,6 +407,23 @@ module sag_cycle_timer
       end
     end
   end
+
+  // Freeze the executors for the next output cycle
+  //
+  // A step or valid rise reaches the outputs two cycles after bad5_r, so freeze_r covers the
+  // last output cycle ahead of it. A write also freezes the cycle after its trigger, in which
+  // a seek of an earlier resynchronization can still come.
+  logic freeze_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r <= 1'b0;
+    end else begin
+      freeze_r <= bad5_r;
+    end
+  end
+
+  assign o_freeze = freeze_r || i_base_written || base_pend_r;
 
   // Follow the start of the current hypercycle
   //

@@ -81,6 +81,7 @@ module sag_gate_unit
   logic [PORTS-1:0] port_ready;
   logic             resync;
   logic             reseek;
+  logic             freeze;
   ptp_t             probe_time;
   logic             probe_valid;
   logic             jump_next;
@@ -115,6 +116,7 @@ module sag_gate_unit
       .o_resync        (resync),
       .o_lookup        (lookup),
       .i_reseek        (reseek),
+      .o_freeze        (freeze),
       .o_probe_time    (probe_time),
       .o_probe_valid   (probe_valid),
       .o_jump_next     (jump_next),
@@ -201,6 +203,7 @@ module sag_gate_unit
         .i_seek         (seek),
         .i_seek_pos     (seek_pos),
         .i_trav         (trav),
+        .i_freeze       (freeze),
         .o_ready        (port_ready[p]),
         .i_fetch_new    (fetch_new),
         .i_fetch_stop   (fetch_stop),

@@ -24,6 +24,7 @@ module sag_port_exec
     input  logic             i_seek,
     input  logic [POS_W-1:0] i_seek_pos,
     input  logic [     15:0] i_trav,
+    input  logic             i_freeze,
     output logic             o_ready,
 
     // Switchover
@@ -234,7 +235,10 @@ module sag_port_exec
     rise_ahead       = less_inc(to_rise_r, i_next_inc);
     next_start_ahead = less_inc(next_start_sum, i_next_inc);
     next_rise_ahead  = less_inc(next_rise_sum, i_next_inc);
-    entry_starts     = stepping && start_ahead[D_W-1] && window_valid_r;
+
+    // Let an entry start in the seek wait for the close offsets of the new window, which it
+    // shifts
+    entry_starts     = stepping && start_ahead[D_W-1] && window_valid_r && offsets_valid_r;
     hold_rises       = stepping && rise_pend_r && rise_ahead[D_W-1] && !entry_starts;
 
     to_start_nxt     = start_ahead;
@@ -261,6 +265,20 @@ module sag_port_exec
   assign seek_start = i_seek && (act_r || i_next_swap);
   assign seek_done = !to_start_nxt[D_W-1] && !(rise_pend_nxt && to_rise_nxt[D_W-1])
       && offsets_valid_r && !entry_starts;
+
+  // Keep the outputs from a freeze until the seek, where the lookup takes over
+  logic freeze_r;
+  logic frozen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r <= 1'b0;
+    end else begin
+      freeze_r <= i_freeze || (freeze_r && !i_seek);
+    end
+  end
+
+  assign frozen = i_freeze || freeze_r;
 
   // Follow the mode transitions that the decodes tell apart
   always_ff @(posedge i_clk) begin
@@ -631,6 +649,10 @@ module sag_port_exec
       o_hold        <= 1'b0;
       o_close_sched <= 16'hFFFF;
       o_close_other <= 16'hFFFF;
+    end else if (frozen) begin
+      // Keep the gates and hold also through a swap, which the lookup places on the new list
+      o_close_sched <= '0;
+      o_close_other <= '0;
     end else if (swap_now) begin
       o_gate <= new_entry0_r.gate;
       o_hold <= new_entry0_r.hold || (new_entry0_r.rise && new_entry0_r.rise_ns < i_next_pos1);
@@ -676,6 +698,7 @@ module sag_port_exec
       (mode_r == EX_RUN && !i_seek && !swap_now) |-> !(start_ahead[D_W-1] && !window_valid_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (mode_r == EX_RUN) |-> !to_start_r[D_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mode_r == EX_RUN) |-> offsets_valid_r);
 
   // Lookup and seek finish within their bound of the last seek start
   //
@@ -690,6 +713,14 @@ module sag_port_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_still |=> $stable(o_hold));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mode_r == EX_HOLD && !i_seek |=> mode_r == EX_HOLD);
+
+  // Outputs stay put with both times until close at zero while frozen
+  logic freeze_still;
+  assign freeze_still = frozen && !i_next_safe;
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freeze_still |=> $stable(o_gate));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freeze_still |=> $stable(o_hold));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      freeze_still |=> o_close_sched == '0 && o_close_other == '0);
 
   // One event per cycle while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

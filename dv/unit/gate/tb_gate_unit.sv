@@ -448,6 +448,10 @@ module tb_gate_unit;
     end
   endtask
 
+  // Freeze windows by output cycle, first and last
+  int frz_k0[$];
+  int frz_k1[$];
+
   // Model time for output cycles
   //
   // In holdover the time of a cycle has a fraction. The edge time mt is the first whole ns
@@ -511,6 +515,16 @@ module tb_gate_unit;
       end
       for (int k = win_at[i] + 5; k < win_at[i] + RECOVER && k < ncyc + LEAD; k++) begin
         skip_stat[k] = 1'b1;
+      end
+    end
+    // Freeze windows, from the last output cycle ahead of a step or valid rise, or the cycle
+    // after a BASE_NS write
+    foreach (win_at[i]) begin
+      int k0;
+      k0 = (win_kind[i] == 3) ? win_at[i] + 1 : win_at[i] + LEAD - 1;
+      if (k0 >= 80 && win_at[i] + RECOVER < ncyc) begin
+        frz_k0.push_back(k0);
+        frz_k1.push_back(win_at[i] + RECOVER - 1);
       end
     end
     foreach (ev_base[w]) begin
@@ -746,6 +760,87 @@ module tb_gate_unit;
     adv(200);
   endtask
 
+  // Steps and BASE_NS writes just before the hold rises and gate edges of port 0, so that the
+  // old timeline has an event in the last output cycle ahead of the step or shortly after
+  task automatic scenario_step_edges();
+    longint rise_at[$];
+    longint open_at[$];
+    longint reach;
+    int     n;
+    commit_at(100, 1, first_ctime);
+    adv_to(2000);
+    for (int i = 1; i < lcnt[1][0] - 1; i++) begin
+      if (lists[1][0][i].rise && lists[1][0][i].rise_ns >= 3000 && lists[1][0][i].rise_ns < 36_000)
+      begin
+        rise_at.push_back(longint'(lists[1][0][i].rise_ns));
+        open_at.push_back(longint'(lists[1][0][i+1].start_ns));
+      end
+    end
+    $display("port 0: %0d hold rises between 3,000 and 36,000 ns", rise_at.size());
+    n = 0;
+    for (int pass = 0; pass < 3; pass++) begin
+      reach = 0;
+      if (pass > 0) begin
+        // Go back to the start of the rises for another pass
+        adv(200);
+        step_by(64'sd1500 - now_pos(), 1'b1);
+        adv(400);
+      end
+      foreach (rise_at[i]) begin
+        if (rise_at[i] < reach) continue;
+        case (n % 6)
+          0: begin
+            // Back by 6 us from 1 to 11 ns before the rise
+            adv_to(rise_at[i] - longint'($urandom_range(0, 8)));
+            step_by(-6000, 1'b1);
+            reach = rise_at[i];
+          end
+          1: begin
+            // Forward by 6 us from just before the rise
+            adv_to(rise_at[i] - longint'($urandom_range(0, 8)));
+            step_by(6000, 1'b1);
+            reach = rise_at[i] + 6500;
+          end
+          2: begin
+            // Back by 6 us from just before the window opens
+            adv_to(open_at[i] - longint'($urandom_range(0, 8)));
+            step_by(-6000, 1'b1);
+            reach = open_at[i];
+          end
+          3: begin
+            // Back by 500 ns from just before the rise
+            adv_to(rise_at[i] - longint'($urandom_range(0, 8)));
+            step_by(-500, 1'b1);
+            reach = rise_at[i] + 100;
+          end
+          4: begin
+            // Valid time drops and comes back just before the rise
+            adv_to(rise_at[i] - 60);
+            drop(30);
+            reach = rise_at[i] + 100;
+          end
+          default: begin
+            // Write BASE_NS with the rise due 2 to 10 output cycles after the write
+            int due;
+            due = 2 + $urandom_range(0, 8);
+            adv_to(rise_at[i]);
+            adv(LEAD - due);
+            base_now = base_now + 64'sd2_345;
+            ev_base[gc] = base_now;
+            win_at.push_back(gc);
+            win_kind.push_back(3);
+            reach = rise_at[i] + 64'sd2_500;
+          end
+        endcase
+        adv(400);
+        n++;
+      end
+    end
+    $display("step_edges: %0d steps, drops and writes before hold rises and window starts", n);
+    if (n < 12) $fatal(1, "step_edges found %0d places", n);
+    adv(400);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "edges";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -918,6 +1013,10 @@ module tb_gate_unit;
         start_time(-64'sd40);
         scenario_step_boundary(1'b0);
       end
+      "step_edges": begin
+        start_time(64'sd110);
+        scenario_step_edges();
+      end
       "wrap_lead": begin
         start_time(64'sd50);
         commit_at(100, 4, first_ctime);
@@ -1077,6 +1176,99 @@ module tb_gate_unit;
     end
   endtask
 
+  // Freeze state of the window being checked
+  int           frz_cur = -1;
+  bit           frz_void;
+  bit           frz_dec;
+  int           frz_slot_rise;
+  bit           frz_held           [PORTS];
+  logic   [7:0] frz_gate           [PORTS];
+  logic         frz_hold           [PORTS];
+  int           frz_resume         [PORTS];
+  logic         slot_valid_prev;
+  int           frz_checked;
+  int           frz_voided;
+  int           frz_resume_lead    [3];
+
+  // Check that each port keeps its gates and hold with both times until close at zero from the
+  // first cycle of a freeze window, and resumes its exact outputs once, from the cycle its
+  // lookup ends, at most two cycles before cur_slot_valid rises. A window that meets another
+  // one, a decision, a swap or the safe state is left out.
+  task automatic freeze_check(input int k, input logic [7:0] g_exp[PORTS], input bit h_exp[PORTS],
+                              input longint cs_exp[PORTS], input longint co_exp[PORTS],
+                              input bit win);
+    foreach (frz_k0[i]) begin
+      if (k == frz_k0[i]) begin
+        if (frz_cur >= 0) begin
+          frz_void = 1'b1;
+          frz_voided++;
+        end else begin
+          frz_void = 1'b0;
+        end
+        frz_cur = i;
+        frz_dec = win;
+        frz_slot_rise = -1;
+        for (int p = 0; p < PORTS; p++) begin
+          frz_held[p]   = 1'b1;
+          frz_gate[p]   = gate_prev[p];
+          frz_hold[p]   = hold_prev[p];
+          frz_resume[p] = -1;
+        end
+      end
+    end
+    if (frz_cur < 0) return;
+    if (!frz_void && (near_safe(k) || swap === 1'b1 || win != frz_dec || decided !== win)) begin
+      frz_void = 1'b1;
+      frz_voided++;
+    end
+    if (cur_slot_valid === 1'b1 && slot_valid_prev !== 1'b1 && frz_slot_rise < 0) begin
+      frz_slot_rise = k;
+    end
+    if (!frz_void) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (frz_held[p]) begin
+          if (gate_state[p] === frz_gate[p] && hold[p] === frz_hold[p] && close_sched[p] === '0
+              && close_other[p] === '0) begin
+            continue;
+          end
+          if (k == frz_k0[frz_cur]) begin
+            mismatch(k, $sformatf(
+                     "port %0d not frozen in the first cycle, gate %0h hold %0b close %0d %0d, held gate",
+                     p, gate_state[p], hold[p], close_sched[p], close_other[p]), frz_gate[p],
+                     frz_hold[p]);
+          end
+          frz_held[p]   = 1'b0;
+          frz_resume[p] = k;
+        end
+        if (gate_state[p] !== g_exp[p] || hold[p] !== h_exp[p]
+            || close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) begin
+          mismatch(k, $sformatf(
+                   "port %0d after resuming, gate %0h hold %0b close %0d %0d, expected %0h %0b %0d %0d, resumed at",
+                   p, gate_state[p], hold[p], close_sched[p], close_other[p], g_exp[p], h_exp[p],
+                   cs_exp[p], co_exp[p]), frz_resume[p], k);
+        end
+      end
+    end
+    if (k == frz_k1[frz_cur]) begin
+      if (!frz_void) begin
+        frz_checked++;
+        for (int p = 0; p < PORTS; p++) begin
+          if (frz_resume[p] < 0) begin
+            mismatch(k, $sformatf("port %0d never resumed after the freeze from", p),
+                     frz_k0[frz_cur], 0);
+          end else if (frz_slot_rise < 0 || frz_resume[p] > frz_slot_rise
+                       || frz_resume[p] < frz_slot_rise - 2) begin
+            mismatch(k, $sformatf("port %0d resumed at cycle %0d, cur_slot_valid rose at", p,
+                                  frz_resume[p]), frz_slot_rise, frz_resume[p]);
+          end else begin
+            frz_resume_lead[frz_slot_rise-frz_resume[p]]++;
+          end
+        end
+      end
+      frz_cur = -1;
+    end
+  endtask
+
   // Check one output cycle against the model
   task automatic check_cycle(input int k);
     longint       tk;
@@ -1215,6 +1407,8 @@ module tb_gate_unit;
         end
       end
     end
+    freeze_check(k, g_exp, h_exp, cs_exp, co_exp, win);
+    slot_valid_prev = cur_slot_valid;
     for (int p = 0; p < PORTS; p++) begin
       gate_prev[p] = gate_state[p];
       hold_prev[p] = hold[p];
@@ -1436,6 +1630,13 @@ module tb_gate_unit;
         "checked %0d cycles, steps %0d of %0d, safe entries %0d of %0d, swaps %0d of %0d, late %0d of %0d",
         checked, step_seen, steps_expected, safe_seen, safe_expected, swap_seen, m_swaps,
         late_seen, m_lates);
+    $display(
+        "freeze windows: %0d checked, %0d left out, ports resumed 0, 1 and 2 cycles before cur_slot_valid: %0d %0d %0d",
+        frz_checked, frz_voided, frz_resume_lead[0], frz_resume_lead[1], frz_resume_lead[2]);
+    if (test == "step_edges" && frz_checked < 12) begin
+      $display("step_edges checked too few freeze windows");
+      errors++;
+    end
     if (step_seen != steps_expected) errors++;
     if (safe_seen != safe_expected) errors++;
     if (swap_seen != m_swaps) errors++;
