@@ -27,6 +27,21 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
+   * - ``tb_top.step_hold_rise_back``, ``tb_top.step_hold_rise_forward``,
+       ``tb_top.step_gate_open_back``, ``tb_top.step_window_close_back``
+     - The hold rise, window opening or window close of the time before a
+       step reaches port 1 in the first output cycles after the step, and
+       the port keeps that state until the resynchronization ends.
+   * - ``tb_top.base_write_hold_rise``
+     - The hold rise of the old base reaches port 1 in the resynchronization
+       of a ``BASE_NS`` write.
+   * - ``tb_top.valid_rise_hold_rise``
+     - The hold rise reaches port 1 in the last output cycle before valid
+       time returns, or in the resynchronization after it.
+   * - ``tb_top.step_express_pop``
+     - An express frame is popped on the time until close of the time before
+       a step when the express channel frees from the last output cycle
+       ahead of the step to five cycles after it.
 
 Not built yet
 -------------

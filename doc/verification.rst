@@ -66,6 +66,20 @@ lookup. The wire monitor checks that every scheduled frame starts
 inside its own window and that no preemptable fragment is on the wire when an
 express window opens.
 
+A resynchronization starts where the time input steps outside ``INC_RANGE``,
+where ``i_ptp_valid`` rises, and with every ``BASE_NS`` write that is not
+refused. From the last output cycle ahead of the step or the rise, or from the
+cycle after the setup phase of the write, the gate monitor requires every port
+to keep the gate states and hold of the cycle before until
+``o_cur_slot_valid`` rises again at the end of the resynchronization. A port
+may take its exact state up to two cycles before that rise. No express pop may
+be decided in the same stretch, because both times until close read zero.
+From the rise on, every port must show its exact state, also where the
+monitor's resynchronization window runs on. Only ``o_cur_slot`` may turn
+invalid earlier, from the cycle in which the cause reaches the input. The end
+must come within 140 cycles of that cycle, and each kept stretch prints one
+line with its first and last cycle and the number of events against the rule.
+
 The wire monitor also follows every express frame through the windows of the
 list in force, one output cycle at a time and in the whole ns that the block
 reckons in, from the first bit at the start of the cycle after the pop to
@@ -225,6 +239,13 @@ reach it.
      - ``tb_top.switch_step_back_after_boundary_cycle``
    * - Every output known after reset, in the netlist from an unknown state
      - ``tb_top.reset_outputs_known``
+   * - Steps, returns of valid time and ``BASE_NS`` writes just before a hold
+       rise, a window opening and a window close, and express heads around
+       steps, with the outputs kept until the resynchronization ends
+     - ``tb_top.step_hold_rise_back``, ``tb_top.step_hold_rise_forward``,
+       ``tb_top.step_gate_open_back``, ``tb_top.step_window_close_back``,
+       ``tb_top.base_write_hold_rise``, ``tb_top.valid_rise_hold_rise``,
+       ``tb_top.step_express_pop``
 
 The findings of the design review and their tests are in the design review
 table.
@@ -269,6 +290,29 @@ On the RTL of commit 59e498f, ``make regress SEEDS=4`` of these two tests and
 ``switch_step_back_after_boundary_cycle`` passed 11 of the 12 runs. Seed 3 of
 ``first_switch_head_window`` fails, because an express frame waits behind a
 preemptable fragment (see the known issues).
+
+The four tests ``tb_top.step_hold_rise_back``, ``step_hold_rise_forward``,
+``step_gate_open_back`` and ``step_window_close_back`` load one 8 ms window of
+200 bytes on port 1 with ``HOLD_ADVANCE`` at 2,000 ns. For each distance from
+1 to 11 ns, the time is restarted so that the last output cycle ahead of a
+step starts that far before the hold rise, the window opening or the window
+close. The step then moves the time back by 6 us, forward by 6 us past the
+window, back by 6 us, or back by 500 ns into the window.
+``tb_top.base_write_hold_rise`` writes ``BASE_NS`` plus 1 ms with the hold
+rise due 3 to 11 output cycles after the setup phase of the write, and
+``tb_top.valid_rise_hold_rise`` brings ``i_ptp_valid`` back after 500 cycles
+1 to 11 ns before the hold rise, with the time unchanged or 6 us back. The
+gate monitor checks the kept outputs and the exact state after them.
+
+``tb_top.step_express_pop`` sets every ``PORT_CFG`` to 0xCFC0_FFFF, so class 3
+is express and open in free time, and keeps class 3 of port 1 full of
+64-byte frames. Both busy inputs of port 1 stay high, except that the express
+channel is free in the single input cycle c + d, where c is the input cycle
+of a step of 8 us forward or back in free time. For d from 2 to 24, and from
+28 to 64 in steps of 4, the test requires one pop in the cycle after c + d
+where c + d falls before the last output cycle ahead of the step or at or
+after the end of the resynchronization, and none in between. In the two
+cycles before the end either is taken.
 
 Seeds
 -----

@@ -168,9 +168,19 @@ module tb_mm_model
         || (line_state == WIRE_IDLE && pre_active && now < wire_free_ps - IFG_PS);
   end
 
+  // Busy levels a test may impose: both channels busy, the express one free only in the
+  // cycle exp_free_cycle, counted like cycle
+  bit     busy_forced = 0;
+  longint exp_free_cycle = -1;
+
   always @(negedge i_clk) begin
-    o_exp_busy <= exp_pending || line_state == WIRE_EXPRESS;
-    o_pre_busy <= pre_active;
+    if (busy_forced) begin
+      o_exp_busy <= cycle != exp_free_cycle;
+      o_pre_busy <= 1'b1;
+    end else begin
+      o_exp_busy <= exp_pending || line_state == WIRE_EXPRESS;
+      o_pre_busy <= pre_active;
+    end
   end
 
 endmodule

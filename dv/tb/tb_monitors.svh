@@ -5,6 +5,7 @@
     longint last;
     string  cause;
     longint last_mismatch;
+    longint gates_from;
   } window_t;
 
   // Commit and reset instants
@@ -133,6 +134,43 @@
   longint      decided_from;
   longint      decided_from_last;
 
+  // Outputs kept through a resynchronization. An event is an output change or an express pop
+  // decided in a cycle of the kept stretch, and is allowed only in the two cycles before its end.
+  typedef struct {
+    longint first;
+    longint limit;
+    string  cause;
+    bit     tentative;
+  } kept_start_t;
+
+  typedef struct {
+    longint cycle;
+    bit     allowed_late;
+    string  text;
+  } kept_event_t;
+
+  kept_start_t kept_starts[$];
+  kept_event_t kept_events[$];
+  bit          kept_on;
+  bit          kept_tentative;
+  longint      kept_from;
+  longint      kept_limit;
+  string       kept_cause;
+  int          kept_window;
+  logic [7:0]  kept_gate[PORTS];
+  logic        kept_level[PORTS];
+  logic [7:0]  settled_gate[PORTS];
+  logic        settled_level[PORTS];
+  longint      kept_end_last;
+  int unsigned kept_ends;
+  longint      kept_cycles;
+  int unsigned kept_faults;
+  int unsigned kept_stretch_faults;
+  int unsigned kept_printed;
+  int unsigned kept_express_pops;
+  logic        slot_valid_prev;
+  longint      base_write_setup;
+
   function automatic void monitor_reset();
     schedule_active = 0;
     switch_pending = 0;
@@ -161,6 +199,13 @@
     order_errors = 0;
     decided_from = -1;
     decided_from_last = -1;
+    kept_starts.delete();
+    kept_events.delete();
+    kept_on = 0;
+    kept_tentative = 0;
+    kept_end_last = -1;
+    slot_valid_prev = 1'b1;
+    base_write_setup = -1;
     for (int i = 0; i < STREAMS; i++) begin
       violations[i] = 0;
       blocked[i] = 0;
@@ -215,6 +260,7 @@
     w.last = last;
     w.cause = cause;
     w.last_mismatch = -1;
+    w.gates_from = first;
     windows.push_back(w);
   endfunction
 
@@ -308,13 +354,122 @@
     if (!u_ptp.valid_at(c)) return;
     if (!u_ptp.valid_at(c - 1)) begin
       resync_window(k, c + RESYNC_CYCLES + RESYNC_SLACK, "valid rise");
+      windows[$].gates_from = c - 1;
+      keep_outputs(c - 1, k + TIME_LEAD + 2 * RESYNC_CYCLES + RESYNC_SLACK, "valid rise", 0);
       return;
     end
     a = ns_at(c - 1);
     b = ns_at(c);
     increment = b >= a ? longint'(b - a) : -longint'(a - b);
-    if (increment < longint'(model.cfg.inc_min) || increment > longint'(model.cfg.inc_max))
+    if (increment < longint'(model.cfg.inc_min) || increment > longint'(model.cfg.inc_max)) begin
       resync_window(k, c + RESYNC_CYCLES + RESYNC_SLACK, $sformatf("step of %0d ns", increment));
+      windows[$].gates_from = c - 1;
+      keep_outputs(c - 1, k + TIME_LEAD + 2 * RESYNC_CYCLES + RESYNC_SLACK,
+                   $sformatf("step of %0d ns", increment), 0);
+    end
+  endfunction
+
+  // Keep the outputs from output cycle first until the resynchronization ends, which must
+  // happen by cycle limit
+  function automatic void keep_outputs(longint first, longint limit, string cause, bit tentative);
+    kept_start_t s;
+    s.first = first;
+    s.limit = limit;
+    s.cause = cause;
+    s.tentative = tentative;
+    kept_starts.push_back(s);
+  endfunction
+
+  // A window excuses mismatches only until a resynchronization that ended inside it. The
+  // slot may turn invalid from the cycle in which the cause reaches the input, but the gates
+  // and hold run on exact time up to the last output cycle ahead of it.
+  function automatic bit excused(int win, longint k, bit gates);
+    if (win < 0) return 0;
+    if (gates && k < windows[win].gates_from) return 0;
+    return !(kept_end_last >= windows[win].first && k >= kept_end_last);
+  endfunction
+
+  // Take a kept stretch that starts in cycle k
+  function automatic void start_kept(longint k);
+    for (int i = 0; i < kept_starts.size(); i++) begin
+      if (kept_starts[i].first > k) continue;
+      if (!kept_on) begin
+        kept_on = 1;
+        kept_from = k;
+        kept_limit = kept_starts[i].limit;
+        kept_cause = kept_starts[i].cause;
+        kept_tentative = kept_starts[i].tentative;
+        kept_stretch_faults = 0;
+        kept_events.delete();
+        for (int p = 0; p < PORTS; p++) begin
+          kept_gate[p] = settled_gate[p];
+          kept_level[p] = settled_level[p];
+        end
+      end else begin
+        if (kept_starts[i].limit > kept_limit) kept_limit = kept_starts[i].limit;
+        kept_tentative = kept_tentative && kept_starts[i].tentative;
+      end
+      kept_starts.delete(i);
+      i--;
+    end
+  endfunction
+
+  // Fail the events of cycles up to last, the first of each stretch in full
+  function automatic void judge_kept(longint last, bit late);
+    while (kept_events.size() > 0 && (late || kept_events[0].cycle <= last)) begin
+      kept_event_t e = kept_events.pop_front();
+      if (late && e.cycle > last && e.allowed_late) continue;
+      kept_faults++;
+      kept_stretch_faults++;
+      if (kept_stretch_faults == 1 && kept_printed < 24) begin
+        kept_printed++;
+        fail($sformatf("%s in the resynchronization after the %s kept from cycle %0d", e.text,
+                       kept_cause, kept_from));
+      end
+    end
+  endfunction
+
+  // End the kept stretch in cycle k
+  function automatic void end_kept(longint k, bit seen);
+    judge_kept(k - 3, 1);
+    kept_on = 0;
+    kept_end_last = k;
+    if (seen) kept_ends++;
+    note($sformatf("resynchronization after the %s: outputs kept from cycle %0d, ended in cycle %0d, %0d events against the rule",
+                   kept_cause, kept_from, k, kept_stretch_faults));
+  endfunction
+
+  // Watch BASE_NS writes on the bus. A write that is refused starts no resynchronization, and
+  // the cycles kept for it are checked against the schedule instead.
+  function automatic void watch_base_write(longint k);
+    if (psel && !penable && pwrite && paddr == A_BASE_NS) begin
+      base_write_setup = k;
+      kept_window = windows.size();
+      resync_window(k + 1, k + 1 + TIME_LEAD + RESYNC_CYCLES + RESYNC_SLACK, "BASE_NS write");
+      keep_outputs(k + 1, k + 1 + TIME_LEAD + 2 * RESYNC_CYCLES + RESYNC_SLACK, "BASE_NS write", 1);
+    end
+    if (psel && penable && pready && pwrite && paddr == A_BASE_NS) begin
+      if (pslverr !== 1'b1) begin
+        kept_tentative = 0;
+        foreach (kept_starts[i]) kept_starts[i].tentative = 0;
+      end else begin
+        windows[kept_window].last = windows[kept_window].first - 1;
+        foreach (kept_starts[i])
+          if (kept_starts[i].tentative) begin
+            kept_starts.delete(i);
+            break;
+          end
+        if (kept_on && kept_tentative) begin
+          kept_on = 0;
+          foreach (kept_events[i])
+            if (!kept_events[i].allowed_late) begin
+              kept_faults++;
+              fail($sformatf("%s after a refused BASE_NS write", kept_events[i].text));
+            end
+          kept_events.delete();
+        end
+      end
+    end
   endfunction
 
   // The block switches in the output cycle that holds the boundary in PTP time, and in no
@@ -356,6 +511,18 @@
       logic next_level;
 
       watch_input(k);
+      watch_base_write(k);
+      start_kept(k);
+
+      // End the kept stretch where the slot turns valid again
+      if (kept_on && k > kept_from && cur_slot_valid === 1'b1 && slot_valid_prev === 1'b0) begin
+        end_kept(k, 1);
+      end else if (kept_on && k > kept_limit) begin
+        kept_faults++;
+        fail($sformatf("no end of the resynchronization after the %s kept from cycle %0d by cycle %0d",
+                       kept_cause, kept_from, k));
+        end_kept(k, 0);
+      end
       if (u_ptp.valid_at(k)) begin
         last_valid_cycle = k;
         time_seen = 1;
@@ -431,12 +598,33 @@
       win = window_of(k);
       gate_checks++;
       for (int p = 0; p < PORTS; p++) begin
-        if (gate_state[p] !== expected_gate[p] || hold[p] !== expected_hold[p]) begin
-          if (win >= 0) begin
+        automatic bit exact = gate_state[p] === expected_gate[p] && hold[p] === expected_hold[p];
+        automatic bit early = !exact && decided && !safe && gate_state[p] === expected_gate[p]
+            && hold[p] === 1'b1;
+        settled_gate[p] = expected_gate[p];
+        settled_level[p] = expected_hold[p];
+        if (kept_on) begin
+          // Outputs keep the state of the cycle before the stretch
+          if (gate_state[p] !== kept_gate[p] || hold[p] !== kept_level[p]) begin
+            kept_event_t e;
+            e.cycle = k;
+            e.allowed_late = exact || early;
+            e.text = $sformatf("port %0d cycle %0d: gate %02h hold %0d, kept %02h %0d", p, k,
+                               gate_state[p], hold[p], kept_gate[p], kept_level[p]);
+            kept_events.push_back(e);
+          end
+          if (!exact && win >= 0) windows[win].last_mismatch = k;
+          settled_gate[p] = kept_gate[p];
+          settled_level[p] = kept_level[p];
+        end else if (!exact) begin
+          if (excused(win, k, 1)) begin
             windows[win].last_mismatch = k;
-          end else if (decided && !safe && gate_state[p] === expected_gate[p] && hold[p] === 1'b1) begin
+            settled_gate[p] = gate_state[p];
+            settled_level[p] = hold[p];
+          end else if (early) begin
             // Early hold before a switch is allowed, so it is only counted
             hold_early_cycles[p]++;
+            settled_level[p] = 1'b1;
           end else begin
             if (decided && !safe && hold[p] === 1'b0 && expected_hold[p]) hold_late_cycles[p]++;
             gate_mismatches++;
@@ -447,10 +635,25 @@
             end
           end
         end
+
+        // Both times until close read zero, so no express frame is chosen
+        if (kept_on && k > kept_from && q_pop[p] != 8'h00 && tx_express[p] === 1'b1) begin
+          kept_event_t e;
+          e.cycle = k - 1;
+          e.allowed_late = 1;
+          e.text = $sformatf("port %0d: express pop of class mask %02h in cycle %0d", p, q_pop[p], k);
+          kept_events.push_back(e);
+          kept_express_pops++;
+        end
       end
+      if (kept_on) begin
+        kept_cycles++;
+        if (!kept_tentative) judge_kept(k - 2, 0);
+      end
+      slot_valid_prev = cur_slot_valid;
 
       // Slot and its valid flag
-      if (win < 0 && time_seen) begin
+      if (!kept_on && !excused(win, k, 0) && time_seen) begin
         automatic int unsigned slot = position_of(k_abs) / SLOT_NS;
         if (cur_slot_valid !== !safe || (!safe && cur_slot !== SLOT_W'(slot))) begin
           slot_mismatches++;
@@ -975,6 +1178,8 @@
                    wire_checked, wire_outside, worst_start_delay, window_opens, fragments_at_open));
     note($sformatf("windows: %0d express frames followed, %0d outside their own stream's window, %0d not followed across a resynchronization",
                    window_frames, window_faults, window_unchecked));
+    note($sformatf("resynchronizations: %0d ended, %0d output cycles kept, %0d express pops in them, %0d faults",
+                   kept_ends, kept_cycles, kept_express_pops, kept_faults));
     for (int p = 0; p < PORTS; p++)
       if (hold_early_cycles[p] != 0 || hold_late_cycles[p] != 0)
         note($sformatf("port %0d before a switch: hold early in %0d cycles, late in %0d", p,
