@@ -27,21 +27,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-   * - ``tb_top.step_hold_rise_back``, ``tb_top.step_hold_rise_forward``,
-       ``tb_top.step_gate_open_back``, ``tb_top.step_window_close_back``
-     - The hold rise, window opening or window close of the time before a
-       step reaches port 1 in the first output cycles after the step, and
-       the port keeps that state until the resynchronization ends.
-   * - ``tb_top.base_write_hold_rise``
-     - The hold rise of the old base reaches port 1 in the resynchronization
-       of a ``BASE_NS`` write.
-   * - ``tb_top.valid_rise_hold_rise``
-     - The hold rise reaches port 1 in the last output cycle before valid
-       time returns, or in the resynchronization after it.
-   * - ``tb_top.step_express_pop``
-     - An express frame is popped on the time until close of the time before
-       a step when the express channel frees from the last output cycle
-       ahead of the step to five cycles after it.
 
 Not built yet
 -------------
@@ -89,6 +74,12 @@ Weaknesses
        of a hypercycle does not carry a commit over its decision point,
        because the start of the hypercycle is still being updated, so such a
        switch waits a hypercycle and counts as late.
+   * - The first output cycle after a ``BASE_NS`` write
+     - Found by reading, not run. The gate executors learn of the write one
+       cycle after its setup phase, so the outputs of the first cycle after
+       the setup phase still follow the old base. An edge or an express
+       frame chosen in that cycle keeps to the old base, and the outputs are
+       kept from the next cycle on.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can
