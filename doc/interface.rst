@@ -1202,7 +1202,7 @@ is written, when ``i_ptp_valid`` rises, and after reset once time is valid.
 Steps count in ``STEP_COUNT``. A resynchronization recomputes the position
 and looks up the active entry on every port. From the last output cycle ahead
 of a step or a rise of ``i_ptp_valid`` (c + ``TIME_LEAD`` - 1 for one
-presented in cycle c), and from the second cycle after the setup phase of a
+presented in cycle c), and from the cycle after the setup phase of a
 ``BASE_NS`` write, the gates and hold keep their state and both times until
 close read zero until the resynchronization ends, so no express frame is
 chosen. Each port resumes its exact gates, hold and times until close when

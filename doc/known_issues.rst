@@ -74,12 +74,6 @@ Weaknesses
        of a hypercycle does not carry a commit over its decision point,
        because the start of the hypercycle is still being updated, so such a
        switch waits a hypercycle and counts as late.
-   * - The first output cycle after a ``BASE_NS`` write
-     - Found by reading, not run. The gate executors learn of the write one
-       cycle after its setup phase, so the outputs of the first cycle after
-       the setup phase still follow the old base. An edge or an express
-       frame chosen in that cycle keeps to the old base, and the outputs are
-       kept from the next cycle on.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can

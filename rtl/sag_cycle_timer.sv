@@ -10,6 +10,7 @@ module sag_cycle_timer
 
     // Configuration
     input logic [29:0] i_base_ns,
+    input logic        i_base_setup,
     input logic        i_base_written,
     input logic [31:0] i_nominal_inc,
     input logic [ 7:0] i_inc_min,
@@ -411,8 +412,8 @@ module sag_cycle_timer
   // Freeze the executors for the next output cycle
   //
   // A step or valid rise reaches the outputs two cycles after bad5_r, so freeze_r covers the
-  // last output cycle ahead of it. A write also freezes the cycle after its trigger, in which
-  // a seek of an earlier resynchronization can still come.
+  // last output cycle ahead of it. A BASE_NS write freezes from its setup phase to its trigger,
+  // because a seek of an earlier resynchronization can still come before the trigger.
   logic freeze_r;
 
   always_ff @(posedge i_clk) begin
@@ -423,7 +424,7 @@ module sag_cycle_timer
     end
   end
 
-  assign o_freeze = freeze_r || i_base_written || base_pend_r;
+  assign o_freeze = freeze_r || i_base_setup || i_base_written || base_pend_r;
 
   // Follow the start of the current hypercycle
   //

@@ -12,6 +12,7 @@ module sag_gate_unit
     input cfg_t i_cfg,
     input cfg_t i_ccfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_base_setup,
     input logic i_base_written,
 
     // PTP time, TIME_LEAD cycles ahead of the outputs
@@ -92,6 +93,7 @@ module sag_gate_unit
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_base_ns       (i_cfg.base_ns),
+      .i_base_setup    (i_base_setup),
       .i_base_written  (i_base_written),
       .i_nominal_inc   (i_cfg.nominal_inc),
       .i_inc_min       (i_cfg.inc_min),

@@ -49,6 +49,7 @@ module tb_gate_unit;
   // DUT ports
   cfg_t                         cfg;
   cfg_t                         ccfg;
+  logic                         base_setup;
   logic                         base_written;
   logic       [     47:0]       ptp_sec;
   logic       [     31:0]       ptp_ns;
@@ -92,6 +93,7 @@ module tb_gate_unit;
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
       .i_ccfg          (ccfg),
+      .i_base_setup    (base_setup),
       .i_base_written  (base_written),
       .i_ptp_sec       (ptp_sec),
       .i_ptp_ns        (ptp_ns),
@@ -518,10 +520,10 @@ module tb_gate_unit;
       end
     end
     // Freeze windows, from the last output cycle ahead of a step or valid rise, or the cycle
-    // after a BASE_NS write
+    // after the setup phase of a BASE_NS write
     foreach (win_at[i]) begin
       int k0;
-      k0 = (win_kind[i] == 3) ? win_at[i] + 1 : win_at[i] + LEAD - 1;
+      k0 = (win_kind[i] == 3) ? win_at[i] : win_at[i] + LEAD - 1;
       if (k0 >= 80 && win_at[i] + RECOVER < ncyc) begin
         frz_k0.push_back(k0);
         frz_k1.push_back(win_at[i] + RECOVER - 1);
@@ -820,9 +822,9 @@ module tb_gate_unit;
             reach = rise_at[i] + 100;
           end
           default: begin
-            // Write BASE_NS with the rise due 2 to 10 output cycles after the write
+            // Write BASE_NS with the rise due 1 to 11 output cycles after the setup phase
             int due;
-            due = 2 + $urandom_range(0, 8);
+            due = $urandom_range(0, 10);
             adv_to(rise_at[i]);
             adv(LEAD - due);
             base_now = base_now + 64'sd2_345;
@@ -1512,6 +1514,7 @@ module tb_gate_unit;
     for (int li = 0; li < NL; li++) for (int p = 0; p < PORTS; p++) set_owners(li, p);
     cfg = '0;
     ccfg = '0;
+    base_setup = 1'b0;
     base_written = 1'b0;
     ptp_valid = 1'b0;
     ptp_sec = '0;
@@ -1581,6 +1584,8 @@ module tb_gate_unit;
       if (ev_cancel.exists(cyc)) begin
         sw_cancel = 1'b1;
       end
+      // The setup phase of a write comes a cycle ahead of its flag
+      base_setup = ev_base.exists(cyc + 1);
       base_written = 1'b0;
       if (ev_base.exists(cyc)) begin
         cfg.base_ns  = 30'(ev_base[cyc]);
