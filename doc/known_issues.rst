@@ -38,6 +38,11 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
    * - ``tb_top.valid_rise_hold_rise``
      - The hold rise reaches port 1 in the last output cycle before valid
        time returns, or in the resynchronization after it.
+   * - ``tb_top.switch_step_back_after_boundary_cycle``
+     - In the last output cycle before the backward step, which starts on the
+       boundary, port 1 drops the hold of the decided stretch for the old
+       list at position 0 instead of keeping it until the resynchronization
+       ends.
    * - ``tb_top.step_express_pop``
      - An express frame is popped on the time until close of the time before
        a step when the express channel frees from the last output cycle
