@@ -10,6 +10,7 @@ module sag_cycle_timer
 
     // Configuration
     input logic [29:0] i_base_ns,
+    input logic        i_base_setup,
     input logic        i_base_written,
     input logic [31:0] i_nominal_inc,
     input logic [ 7:0] i_inc_min,
@@ -43,6 +44,7 @@ module sag_cycle_timer
     output logic             o_resync,
     output logic             o_lookup,
     input  logic             i_reseek,
+    output logic             o_freeze,
 
     // Time samples on their way to the outputs
     output ptp_t o_probe_time,
@@ -406,6 +408,23 @@ module sag_cycle_timer
       end
     end
   end
+
+  // Freeze the executors for the next output cycle
+  //
+  // A step or valid rise reaches the outputs two cycles after bad5_r, so freeze_r covers the
+  // last output cycle ahead of it. A BASE_NS write freezes from its setup phase to its trigger,
+  // because a seek of an earlier resynchronization can still come before the trigger.
+  logic freeze_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r <= 1'b0;
+    end else begin
+      freeze_r <= bad5_r;
+    end
+  end
+
+  assign o_freeze = freeze_r || i_base_setup || i_base_written || base_pend_r;
 
   // Follow the start of the current hypercycle
   //

@@ -12,6 +12,7 @@ module sag_gate_unit
     input cfg_t i_cfg,
     input cfg_t i_ccfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_base_setup,
     input logic i_base_written,
 
     // PTP time, TIME_LEAD cycles ahead of the outputs
@@ -81,6 +82,7 @@ module sag_gate_unit
   logic [PORTS-1:0] port_ready;
   logic             resync;
   logic             reseek;
+  logic             freeze;
   ptp_t             probe_time;
   logic             probe_valid;
   logic             jump_next;
@@ -91,6 +93,7 @@ module sag_gate_unit
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_base_ns       (i_cfg.base_ns),
+      .i_base_setup    (i_base_setup),
       .i_base_written  (i_base_written),
       .i_nominal_inc   (i_cfg.nominal_inc),
       .i_inc_min       (i_cfg.inc_min),
@@ -115,6 +118,7 @@ module sag_gate_unit
       .o_resync        (resync),
       .o_lookup        (lookup),
       .i_reseek        (reseek),
+      .o_freeze        (freeze),
       .o_probe_time    (probe_time),
       .o_probe_valid   (probe_valid),
       .o_jump_next     (jump_next),
@@ -201,6 +205,7 @@ module sag_gate_unit
         .i_seek         (seek),
         .i_seek_pos     (seek_pos),
         .i_trav         (trav),
+        .i_freeze       (freeze),
         .o_ready        (port_ready[p]),
         .i_fetch_new    (fetch_new),
         .i_fetch_stop   (fetch_stop),

@@ -213,6 +213,7 @@ module tb_top #(
   `include "boundary_tests.svh"
   `include "switch_head_tests.svh"
   `include "express_fragment_tests.svh"
+  `include "step_output_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -252,6 +253,7 @@ module tb_top #(
     if (!found) boundary_dispatch(test_name, found);
     if (!found) switch_head_dispatch(test_name, found);
     if (!found) express_fragment_dispatch(test_name, found);
+    if (!found) step_output_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
