@@ -25,6 +25,7 @@ module sag_regs
     // Configuration, live and latched at the commit write
     output cfg_t o_cfg,
     output cfg_t o_ccfg,
+    output logic o_base_setup,
     output logic o_base_written,
 
     // Commit request
@@ -243,6 +244,10 @@ module sag_regs
   assign cancel_check = wr_reg && (word == W_COMMIT) && (i_pwdata[1:0] == MODE_CANCEL);
   assign rb_known     = i_pwdata[31:28] <= RB_COUNTERS;
   assign rb_go        = wr_reg && (word == W_RB_ADDR) && rb_known;
+
+  // Flag a BASE_NS write in its setup phase, so that the gate outputs are kept from the next
+  // cycle. The register file raises o_base_written only a cycle later.
+  assign o_base_setup = wr_reg && (word == W_BASE_NS);
 
   // Check a cancel in the access phase, against the state the engine sees, and complete it one
   // cycle later so that the error response comes from a flop

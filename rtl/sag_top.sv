@@ -55,6 +55,7 @@ module sag_top
   // Configuration and commit request
   cfg_t                                     cfg;
   cfg_t                                     ccfg;
+  logic                                     base_setup;
   logic                                     base_written;
   logic                                     commit_start;
   mode_e                                    commit_mode;
@@ -236,6 +237,7 @@ module sag_top
       .o_irq           (o_irq),
       .o_cfg           (cfg),
       .o_ccfg          (ccfg),
+      .o_base_setup    (base_setup),
       .o_base_written  (base_written),
       .o_commit_start  (commit_start),
       .o_commit_mode   (commit_mode),
@@ -523,13 +525,6 @@ module sag_top
       .o_rb_data      (rb_bank_data)
   );
 
-  // Find a BASE_NS write that the registers take, in its setup phase, so that the gate outputs
-  // are kept from the next cycle. The register block flags the write only a cycle later.
-  logic base_setup;
-
-  assign base_setup = i_psel && !i_penable && i_pwrite && (i_pstrb == 4'hf)
-      && (i_paddr[15:2] == A_BASE_NS[15:2]) && !busy && !commit_start && !pending;
-
   sag_gate_unit #(
       .PORTS(PORTS)
   ) u_gate (
@@ -651,16 +646,6 @@ module sag_top
   a_rb_target_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rb_req |-> rb_target inside {RB_GCL, RB_FILTER, RB_RECORD, RB_COUNTERS});
-
-  // The setup decode of a BASE_NS write matches the register block
-  logic base_setup_d;
-
-  always_ff @(posedge i_clk) begin
-    base_setup_d <= i_rst_n && base_setup;
-  end
-
-  a_base_setup_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) base_written == base_setup_d);
 
   // An express frame ends before its gate closes, seen from the cycle of its pop. A
   // resynchronization that starts in that cycle reads the close time as zero.

@@ -165,6 +165,7 @@ module m04_top (
       .o_irq           (irq),
       .o_cfg           (cfg),
       .o_ccfg          (ccfg),
+      .o_base_setup    (),
       .o_base_written  (base_written),
       .o_commit_start  (commit_start),
       .o_commit_mode   (commit_mode),

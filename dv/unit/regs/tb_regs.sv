@@ -58,6 +58,7 @@ module tb_regs;
   // Registers to sequencer
   cfg_t                                     cfg;
   cfg_t                                     ccfg;
+  logic                                     base_setup;
   logic                                     base_written;
   logic                                     commit_start;
   mode_e                                    commit_mode;
@@ -159,6 +160,7 @@ module tb_regs;
       .o_irq           (irq),
       .o_cfg           (cfg),
       .o_ccfg          (ccfg),
+      .o_base_setup    (base_setup),
       .o_base_written  (base_written),
       .o_commit_start  (commit_start),
       .o_commit_mode   (commit_mode),
@@ -1428,6 +1430,12 @@ module tb_regs;
   a_desc_write_vs_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(u_regs.u_desc.ram_we && u_regs.u_desc.i_clear_modified));
+
+  // The setup flag of a BASE_NS write leads the register file's pulse by one cycle
+  a_base_setup_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) base_setup |=> base_written);
+  a_base_written_led :
+  assert property (@(posedge clk) disable iff (!rst_n) base_written |-> $past(base_setup));
 
   // Watchdog
   initial begin
