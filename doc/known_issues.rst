@@ -208,11 +208,11 @@ FRER unit
    * - Ideal-clock margin of the FRER top depends on the build
      - Synthesis trades spare time for area, so the worst slack of its
        ideal-clock report (``paths.txt`` of ``make synth``) moves between
-       builds of nearly the same RTL. The build on main ends with +21.0 ps on
-       the latent difference, while a build without the ``SIZES`` register
-       ended with -35.9 ps from the arbiter's occupancy to the sweep's handle.
-       The layout of ``make pnr TOP=sag_frer_top`` meets setup with 235.7 ps
-       to spare at WC.
+       builds of nearly the same RTL. The build on main ends with -42.5 ps on
+       the sign of the latent difference, where an earlier build of nearly
+       the same RTL ended with +21.0 ps. The layout of
+       ``make pnr TOP=sag_frer_top`` meets setup with 141.4 ps to spare at
+       WC.
 
 gPTP core
 ---------

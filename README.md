@@ -305,13 +305,13 @@ are from their RTL on main.
 | Sweep of 256 streams from its tick, at that load | 4,096 cycles | 554 cycles, 581 at `TICK_CYCLES` 4,096, no overrun | `make test`, `tb_frer_top.frer_perf` |
 | Largest latency and ready low with every channel and a command on one stream, back to back | 88 and 80 cycles (specified bound) | 79 and 71 cycles | `make test`, `tb_frer_top.frer_arb_turn` |
 | Channels ready after reset | 300 cycles | 256 cycles | `make test`, `tb_frer_top.frer_reset_midtraffic` |
-| Synthesis, full size, slow corner | no negative slack | met with 31 ps to spare (layout estimate), worst ideal-clock slack +21.0 ps | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 15,765 cells, 5,871 registers, 3 macros | `make synth` |
-| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +235.7 ps, TNS 0 | `make pnr TOP=sag_frer_top` |
-| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.6 ps at BC, +32.1 ps at WC | `make pnr TOP=sag_frer_top` |
+| Synthesis, full size, slow corner | no negative slack | met with 5 ps to spare (layout estimate), worst ideal-clock slack -42.5 ps on the sign of the latent difference | `make synth` (the synthesis step of `make pnr TOP=sag_frer_top`) |
+| Cells, registers, RAM macros after synthesis | | 15,841 cells, 5,871 registers, 3 macros | `make synth` (the synthesis step of `make pnr TOP=sag_frer_top`) |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +141.4 ps, TNS 0 | `make pnr TOP=sag_frer_top` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +5.0 ps at BC, +26.6 ps at WC | `make pnr TOP=sag_frer_top` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr TOP=sag_frer_top` |
-| Layout size | | 21,292 cells and 3 macros in a 23,785 um2 core, 41.3 % used | `make pnr TOP=sag_frer_top` |
-| Routed netlist equal to the RTL | proved | proved (17,983 cells) in 7 s | `make pnr TOP=sag_frer_top` |
+| Layout size | | 21,674 cells and 3 macros in a 23,793 um2 core, 41.4 % used | `make pnr TOP=sag_frer_top` |
+| Routed netlist equal to the RTL | proved | proved (17,704 cells) in 5 s | `make pnr TOP=sag_frer_top` |
 | Synthesized netlist tests | pass | `tb_frer_top.frer_first_frame` from random registers and `tb_frer_top.frer_reset_outputs_known` from X pass | `make pnr TOP=sag_frer_top` |
 | Pipeline model (2 channels, 2 streams, command and sweep, full depth) | no error | 1,295,500 states, no error | `make model` |
 | Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
