@@ -249,7 +249,7 @@ reach it.
      - ``tb_top.step_hold_rise_back``, ``tb_top.step_hold_rise_forward``,
        ``tb_top.step_gate_open_back``, ``tb_top.step_window_close_back``,
        ``tb_top.base_write_hold_rise``, ``tb_top.valid_rise_hold_rise``,
-       ``tb_top.step_express_pop``
+       ``tb_top.step_express_pop``, ``tb_gate_unit.step_edges``
 
 The findings of the design review and their tests are in the design review
 table.
