@@ -1105,17 +1105,23 @@ A commit carries an 80-bit change time C (``CHANGE_SEC``, ``CHANGE_NS``). A
 *boundary* is an instant whose ns field equals ``BASE_NS`` modulo 8,000,000.
 The switch happens at the first boundary B with B at or after C whose
 *decision point*, ``SWITCH_MARGIN`` ns before B, is at or after the cycle in
-which the commit was accepted. The decision is taken in the first cycle whose
-position is at least ``8,000,000 - SWITCH_MARGIN`` and ``STATUS.decided``
-then rises. The block needs 528 cycles after the acceptance to reduce the
+which the commit was accepted. The decision is taken in the first output cycle
+whose position is at least ``8,000,000 - SWITCH_MARGIN``, also inside a
+resynchronization and before the first switch, and ``STATUS.decided`` then
+rises. A forward step that lands in that stretch before B decides in the first
+output cycle after the step, or in the last cycle ahead of the step where the
+first one after it already holds B. Where the cycle lies in a
+resynchronization that has not yet recomputed the start of the hypercycle, as
+after a rise of ``i_ptp_valid``, the decision follows once it has, at most 10
+cycles later. The block needs 528 cycles after the acceptance to reduce the
 change time, fetch the first entries of the new lists and find their hold
 leads, so a commit accepted less than 528 cycles before that cycle waits for
-the next boundary. If B is later than the first boundary at or after C, the switch
-is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the output
-cycle that holds B, every port's list, the placement records and the filter
-table become active together, ``STATUS.pending`` and ``STATUS.decided``
-fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and
-``IRQ_STATUS[2]`` is set. A backward time step never undoes a switch.
+the next boundary. If B is later than the first boundary at or after C, the
+switch is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the
+output cycle that holds B, every port's list, the placement records and the
+filter table become active together, ``STATUS.pending`` and ``STATUS.decided``
+fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and ``IRQ_STATUS[2]``
+is set. A backward time step never undoes a switch.
 
 Between the decision and the boundary each port drives hold as its old list's
 hold OR the new list's lead. An entry asks for hold from its start when its
@@ -1182,7 +1188,8 @@ ahead of the step, with ``STATUS.decided`` set for that one cycle, and takes
 place in the last cycle ahead of the step, which holds B. It is late only when
 B is later than the first boundary at or after C. A commit whose decision
 point in the current hypercycle has already passed waits for the decision of a
-later boundary.
+later boundary. A rise of ``i_ptp_valid`` carries no commit that is not yet
+decided, so such a commit waits for a later boundary and counts as late.
 
 Time and gate execution
 -----------------------

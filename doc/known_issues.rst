@@ -69,11 +69,18 @@ Weaknesses
    * - A switch whose boundary falls in a lookup
      - The lookup of the resynchronization starts again on the new lists, so
        the gates and hold keep their state for up to 64 more cycles.
-   * - A forward step in the first cycles of a hypercycle
-     - A step whose last cycle ahead lies within 16 cycles of the start
-       of a hypercycle does not carry a commit over its decision point,
-       because the start of the hypercycle is still being updated, so such a
-       switch waits a hypercycle and counts as late.
+   * - A forward step soon after the boundary of a commit moves
+     - A step carries a commit over its decision point only once the boundary
+       that it aims at is known. That boundary moves on at a wrap only for a
+       commit accepted too late for the decision point of the hypercycle that
+       ends there, and is known again about 12 cycles after the wrap. After a
+       step it is known again about 17 output cycles after that step reached
+       the outputs. A step whose last cycle ahead lies within these cycles
+       does not carry the commit past its boundary, and a landing in the
+       window is decided only once the resynchronization has recomputed the
+       start of the hypercycle, so a boundary within about 10 cycles of the
+       landing is missed. Such a switch waits a hypercycle and counts as
+       late.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can

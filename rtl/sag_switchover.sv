@@ -216,15 +216,20 @@ module sag_switchover
   // Track how long the hypercycle start has been steady
   //
   // Keep the last compare with D made on a steady start, because the boundary swap falls in the
-  // cycles after a wrap, while the start is being updated.
+  // cycles after a wrap, while the start is being updated. D stays at A across a wrap from a
+  // start before A, because A lies on a boundary, so pinned_r keeps B_D usable while the start
+  // settles after such a wrap. Only a snap inside a resynchronization can move D elsewhere.
   logic [3:0] settle_r;
   logic       settled;
   logic       past_d_r;
+  logic       pinned_r;
+  logic       bd_known;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;
       past_d_r <= 1'b0;
+      pinned_r <= 1'b0;
     end else begin
       if (!i_cycle_start_ok) begin
         settle_r <= '0;
@@ -233,11 +238,19 @@ module sag_switchover
       end
       if (compare_ok_r[1] && i_cycle_start_ok) begin
         past_d_r <= reached_d_r;
+      end else if (land) begin
+        past_d_r <= 1'b1;
+      end
+      if (!i_cycle_start_ok && i_resync) begin
+        pinned_r <= 1'b0;
+      end else if (settled && compare_ok_r[1] && i_cycle_start_ok) begin
+        pinned_r <= !reached_a_r;
       end
     end
   end
 
-  assign settled = settle_r == SETTLE_CYCLES;
+  assign settled  = settle_r == SETTLE_CYCLES;
+  assign bd_known = settled || pinned_r;
 
   // Follow D until the decision, then freeze it
   //
@@ -261,11 +274,17 @@ module sag_switchover
     end
   end
 
-  // Add one hypercycle to D in two stages
+  // Add one hypercycle to D, and the decision point to D for E_D = B_D - margin, in two stages
+  logic [30:0] dpoint_sum_r;
+  ptp_t        dpoint_r;
+
   always_ff @(posedge i_clk) begin
     logic [30:0] boundary_less;
     logic        boundary_carry;
+    logic [30:0] dpoint_less;
+    logic        dpoint_carry;
     boundary_sum_r      <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
+    dpoint_sum_r        <= {1'b0, start_d_r.ns} + {8'd0, thr_r};
     boundary_low_r      <= start_d_r.sec[23:0];
     boundary_low_inc_r  <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
     boundary_high_r     <= start_d_r.sec[47:24];
@@ -276,55 +295,82 @@ module sag_switchover
     boundary_r.sec[23:0] <= boundary_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
     boundary_r.sec[47:24] <= (boundary_carry && boundary_low_inc_r[24]) ?
         boundary_high_inc_r : boundary_high_r;
+    dpoint_less  = dpoint_sum_r - {1'b0, NS_SEC};
+    dpoint_carry = !dpoint_less[30];
+    dpoint_r.ns <= dpoint_carry ? dpoint_less[29:0] : dpoint_sum_r[29:0];
+    dpoint_r.sec[23:0] <= dpoint_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
+    dpoint_r.sec[47:24] <= (dpoint_carry && boundary_low_inc_r[24]) ?
+        boundary_high_inc_r : boundary_high_r;
   end
 
-  // Compare every valid time sample with B_D
+  // Compare every valid time sample with B_D and E_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
   time_compare_t       compare_sample_r;
+  time_compare_t       compare_dpoint_r;
   logic                probe_ok_r;
   logic          [1:0] probe_ok_dly_r;
   logic                due_next_r;
   logic                due_r;
+  logic                in_margin_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_ok_r     <= 1'b0;
-      probe_ok_dly_r <= '0;
-      due_next_r     <= 1'b0;
-      due_r          <= 1'b0;
+      probe_ok_r       <= 1'b0;
+      probe_ok_dly_r   <= '0;
+      due_next_r       <= 1'b0;
+      due_r            <= 1'b0;
+      in_margin_next_r <= 1'b0;
     end else begin
-      probe_ok_r     <= i_probe_valid;
-      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
-      due_next_r     <= probe_ok_r && combine_parts(compare_sample_r);
-      due_r          <= due_next_r;
+      probe_ok_r       <= i_probe_valid;
+      probe_ok_dly_r   <= {probe_ok_dly_r[0], probe_ok_r};
+      due_next_r       <= probe_ok_r && combine_parts(compare_sample_r);
+      due_r            <= due_next_r;
+      in_margin_next_r <= probe_ok_r && combine_parts(compare_dpoint_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
+    compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
   end
 
   // Decide and swap for the next output cycle
-  logic in_window;
-  logic win_prev_r;
-  logic decide;
-  logic carry;
-  logic bnd_swap;
-  logic swap;
-  logic cancel;
+  logic             in_window;
+  logic             missed_r;
+  logic [POS_W-1:0] last_pos_r;
+  logic             decide;
+  logic             jump_ok;
+  logic             carry;
+  logic             land_r;
+  logic             land_late_r;
+  logic             land_next_r;
+  logic             land_bnd;
+  logic             land;
+  logic             bnd_swap;
+  logic             swap;
+  logic             cancel;
 
-  // Decide only in the first window cycle, so a commit accepted after the decision point
-  // waits for the next hypercycle. A forward step from before the decision point that lands
-  // past B_D decides in the cycle before the last one ahead of the step, so that the swap
-  // can follow in that last cycle.
-  assign in_window = i_next_track && !i_resync && (i_next_pos >= thr_r);
+  // Decide in the first output cycle whose position lies in the window, also inside a
+  // resynchronization. A commit that is not armed in that cycle has missed the decision point
+  // and waits for a later boundary, until the position leaves the window or moves back. The
+  // compare of the hypercycle start may not be ready in that cycle after a snap, so the
+  // decision waits for it.
+  assign in_window = i_next_track && (i_next_pos >= thr_r);
   assign cancel = i_sw_cancel && pend_r && !dec_r;
-  assign decide     = armed_r && !dec_r && !cancel && in_window && !win_prev_r && !i_next_bnd
+  assign decide     = armed_r && !dec_r && !cancel && in_window && !missed_r && !i_next_bnd
       && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
-  assign carry      = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && due_next_r
-      && settled && compare_ok_r[1] && (!reached_a_r || (i_next_pos < thr_r));
-  assign dec_any = decide || carry;
+
+  // A forward step from before the decision point that lands past B_D decides in the cycle
+  // before the last one ahead of the step, so that the swap can follow in that last cycle. One
+  // that lands in the window before B_D decides in the first output cycle after the step, or in
+  // the last one ahead of it where the first one already holds B_D.
+  assign jump_ok    = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && bd_known
+      && compare_ok_r[1] && (!reached_a_r || (i_next_pos < thr_r));
+  assign carry = jump_ok && due_next_r;
+  assign land_bnd = land_r && due_next_r;
+  assign land = armed_r && !dec_r && !cancel && (land_bnd || land_next_r);
+  assign dec_any = decide || carry || land;
 
   // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
   // executors move to entry 0 of the new lists. Elsewhere due_r finds the cycle from the time
@@ -341,16 +387,17 @@ module sag_switchover
   // holds the new entries and the lead of its new list
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r     <= 1'b0;
-      armed_r    <= 1'b0;
-      dec_r      <= 1'b0;
-      late_r     <= 1'b0;
-      arm_cnt_r  <= '0;
-      win_prev_r <= 1'b0;
-      o_reseek   <= 1'b0;
+      pend_r      <= 1'b0;
+      armed_r     <= 1'b0;
+      dec_r       <= 1'b0;
+      late_r      <= 1'b0;
+      arm_cnt_r   <= '0;
+      missed_r    <= 1'b0;
+      land_r      <= 1'b0;
+      land_next_r <= 1'b0;
+      o_reseek    <= 1'b0;
     end else begin
-      win_prev_r <= in_window;
-      o_reseek   <= swap && !bnd_swap && (i_lookup || !i_resync);
+      o_reseek <= swap && !bnd_swap && (i_lookup || !i_resync);
       if (i_sw_ready) begin
         pend_r    <= 1'b1;
         arm_cnt_r <= CNT_W'(1);
@@ -369,8 +416,33 @@ module sag_switchover
         dec_r <= 1'b0;
       end else if (dec_any) begin
         dec_r  <= 1'b1;
-        late_r <= reached_b_r;
+        late_r <= land ? land_late_r : reached_b_r;
       end
+
+      // Follow the window of the tracked position
+      if (i_next_track) begin
+        if (!in_window) begin
+          missed_r <= 1'b0;
+        end else if (i_next_pos < last_pos_r) begin
+          missed_r <= !armed_r;
+        end else if (!armed_r) begin
+          missed_r <= 1'b1;
+        end
+      end
+
+      // A step that lands in the window before B_D, where the sample after it passes B_D or
+      // else one cycle later. A second step meanwhile decides by itself.
+      land_r      <= jump_ok && !due_next_r && in_margin_next_r;
+      land_next_r <= land_r && !due_next_r && !i_jump_next;
+      if (jump_ok) begin
+        land_late_r <= reached_b_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_next_track) begin
+      last_pos_r <= i_next_pos;
     end
   end
 
