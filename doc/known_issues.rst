@@ -28,6 +28,26 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
 
+   * - ``tb_top.switch_first_step_margin``
+     - A step from before the decision point to 500 ns past it, or to 3 ns
+       before it, is not decided in its first cycle at the decision point.
+       At the first switch after reset it is never decided, the boundary
+       passes without a switch and ``STATUS`` stays 0x22. At a later switch
+       the decision comes only after the resynchronization.
+   * - ``tb_top.switch_step_into_lookup``
+     - A step from before the decision point to 4 to 68 ns before the
+       boundary is not decided, the boundary passes without a switch and the
+       outputs stay on the old lists.
+   * - ``tb_top.switch_resync_lead_hold``
+     - After a step from an old window to 3,500, 2,500 or 1,400 ns before the
+       boundary, the switch is not decided and hold of port 1 falls when the
+       resynchronization ends, although the new list's lead asks for it.
+   * - ``tb_top.switch_carry_hypercycle_start``
+     - A forward step over the boundary from positions 2 to 20 ns of the
+       hypercycle that ends there does not carry the commit, so the boundary
+       passes without a switch. See the weakness on forward steps in the
+       first cycles of a hypercycle.
+
 Not built yet
 -------------
 

@@ -160,6 +160,14 @@ reach it.
        ``tb_top.switch_step_back_far``, ``tb_top.switch_time_restart``,
        ``tb_top.switch_second_step_near_end``,
        ``tb_top.switch_step_over_decision``
+   * - A switch decided inside a resynchronization: the first switch after
+       reset with a step to 500 ns past its decision point and to 3 ns before
+       it, a step from before the decision point to 4 to 68 ns before the
+       boundary, a step onto the new list's lead from an old window, and a
+       forward step over the boundary from the first 24 ns of a hypercycle
+     - ``tb_top.switch_first_step_margin``, ``tb_top.switch_step_into_lookup``,
+       ``tb_top.switch_resync_lead_hold``,
+       ``tb_top.switch_carry_hypercycle_start``
    * - ``BASE_NS`` written while a commit is computed, pending and decided,
        and ``HOLD_ADVANCE`` at or above ``SWITCH_MARGIN``
      - ``tb_top.base_write_pending``, ``tb_top.hold_advance_above_margin``
@@ -255,6 +263,31 @@ preemptable frame must start at least every 40 us from the decision threshold
 to the new list's lead and in every free stretch of 20 us or more between the
 new list's windows, none may start after the lead, and no fragment may be on
 the wire when the windows at slot 0 open.
+
+The four tests of switch decisions inside a resynchronization read
+``STATUS`` in an access whose setup phase falls in a chosen output cycle, so
+that ``STATUS.decided`` is checked in the exact cycle of the decision. This is
+the first cycle after a step that lands at or past the decision point, and
+the first cycle at the decision point otherwise. Each case starts from reset
+and sweeps a fixed list of landings or positions, so the tests draw nothing.
+``switch_first_step_margin`` steps from 20 us before the decision point of
+the first switch after reset, and of a second switch. ``switch_step_into_lookup``
+commits for a boundary 2.1 ms ahead, steps to 20 us before its decision point
+and then to 62, 4, 20, 40 and 68 ns before the boundary. The switch must come
+in the output cycle that holds the boundary and the outputs must be exact
+again within 128 cycles of the step. ``switch_resync_lead_hold`` switches to a
+list with one window of stream 0x61 at 7 ms on port 1 and commits a list that
+adds a window over the boundary (slots 31,240 to 22), with ``HOLD_ADVANCE`` at
+1,024 ns and ``ARRIVAL_LATE`` and ``FWD_LATENCY`` at 0. It steps into the old
+window at 7,000,300 ns and then to 3,500, 2,500 and 1,400 ns before the
+boundary, where the old list is free and the new list's lead holds. Within a
+resynchronization window the gate monitor accepts any gate state and hold,
+which is looser than the rule that they keep their state, so the test checks
+itself that hold of port 1 stays set in every cycle from the last one ahead
+of the step to the boundary. ``switch_carry_hypercycle_start`` commits with
+its change time on the boundary, steps back to 3 us before the hypercycle
+that ends there, and steps over the boundary from positions 0 to 24 ns. The
+switch must come in the last cycle ahead of the step and not be late.
 
 ``tb_top.switch_new_class_head`` and ``tb_top.first_switch_head_window``
 require that every express frame of a class that the new list schedules and

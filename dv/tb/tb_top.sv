@@ -212,6 +212,7 @@ module tb_top #(
   `include "random_tests.svh"
   `include "boundary_tests.svh"
   `include "switch_head_tests.svh"
+  `include "switch_resync_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -250,6 +251,7 @@ module tb_top #(
     if (!found) random_dispatch(test_name, found);
     if (!found) boundary_dispatch(test_name, found);
     if (!found) switch_head_dispatch(test_name, found);
+    if (!found) switch_resync_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
