@@ -287,7 +287,8 @@ itself that hold of port 1 stays set in every cycle from the last one ahead
 of the step to the boundary. ``switch_carry_hypercycle_start`` commits with
 its change time on the boundary, steps back to 3 us before the hypercycle
 that ends there, and steps over the boundary from positions 0 to 24 ns. The
-switch must come in the last cycle ahead of the step and not be late.
+switch must be decided in the cycle before the last one ahead of the step,
+come in the last cycle ahead of the step and not be late.
 
 ``tb_top.switch_new_class_head`` and ``tb_top.first_switch_head_window``
 require that every express frame of a class that the new list schedules and

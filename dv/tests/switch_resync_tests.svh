@@ -248,7 +248,8 @@
 
   // After a switch, a commit with its change time on the boundary 2.1 ms ahead, a step to
   // 3 us before the hypercycle that ends there, and a forward step over the boundary from
-  // the cycle that holds position_ns of that hypercycle
+  // the cycle that holds position_ns of that hypercycle. The switch is decided in the cycle
+  // before the last one ahead of the step.
   task automatic carry_case(longint position_ns, longint beyond_ns, string what);
     logic [127:0] boundary;
     logic [127:0] hyper_start;
@@ -274,6 +275,7 @@
     step_at(k_last + 1, longint'(boundary - ns_at(k_last + 1)) + beyond_ns);
     note($sformatf("%s: step in cycle %0d from position %0d to %s past the boundary", what,
                    k_last + 1, position_of(ns_at(k_last)), ns_text(beyond_ns)));
+    expect_decided_from(k_last - 5, k_last - 1, what);
     while (u_ptp.cycle < k_last + 1 + SF_SETTLE) @(negedge clk);
     check(!switch_pending && switch_cycle == k_last,
           $sformatf("%s: monitor switched in cycle %0d, last cycle ahead of the step %0d", what,
