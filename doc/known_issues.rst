@@ -27,26 +27,13 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-
-   * - ``tb_top.switch_first_step_margin``
-     - A step from before the decision point to 500 ns past it, or to 3 ns
-       before it, is not decided in its first cycle at the decision point.
-       At the first switch after reset it is never decided, the boundary
-       passes without a switch and ``STATUS`` stays 0x22. At a later switch
-       the decision comes only after the resynchronization.
-   * - ``tb_top.switch_step_into_lookup``
-     - A step from before the decision point to 4 to 68 ns before the
-       boundary is not decided, the boundary passes without a switch and the
-       outputs stay on the old lists.
    * - ``tb_top.switch_resync_lead_hold``
-     - After a step from an old window to 3,500, 2,500 or 1,400 ns before the
-       boundary, the switch is not decided and hold of port 1 falls when the
-       resynchronization ends, although the new list's lead asks for it.
-   * - ``tb_top.switch_carry_hypercycle_start``
-     - A forward step over the boundary from positions 2 to 20 ns of the
-       hypercycle that ends there does not carry the commit, so the boundary
-       passes without a switch. See the weakness on forward steps in the
-       first cycles of a hypercycle.
+     - The test steps onto the new list's lead about 120 cycles after the
+       commit was accepted, before the 528 cycles that the block needs to
+       decide, so by the specification the commit waits for the next
+       boundary and counts as late, with no lead before the first one. The
+       test expects the switch at the first boundary. With its steps 600
+       cycles after the acceptance it passes.
 
 Not built yet
 -------------
@@ -89,18 +76,18 @@ Weaknesses
    * - A switch whose boundary falls in a lookup
      - The lookup of the resynchronization starts again on the new lists, so
        the gates and hold keep their state for up to 64 more cycles.
-   * - A forward step soon after the boundary of a commit moves
-     - A step carries a commit over its decision point only once the boundary
-       that it aims at is known. That boundary moves on at a wrap only for a
-       commit accepted too late for the decision point of the hypercycle that
-       ends there, and is known again about 12 cycles after the wrap. After a
-       step it is known again about 17 output cycles after that step reached
-       the outputs. A step whose last cycle ahead lies within these cycles
-       does not carry the commit past its boundary, and a landing in the
-       window is decided only once the resynchronization has recomputed the
-       start of the hypercycle, so a boundary within about 10 cycles of the
-       landing is missed. Such a switch waits a hypercycle and counts as
-       late.
+   * - A step soon after the boundary of a commit moves
+     - A step carries a commit past its boundary only once the block knows
+       that boundary for the time before the step. The boundary moves at a
+       wrap only for a commit accepted too late for the decision point of the
+       hypercycle that ends there, and is known again about 12 cycles after
+       the wrap. After a step it is known again about 18 output cycles after
+       that step reached the outputs. A step whose last cycle ahead lies
+       within these cycles does not carry the commit. Where it lands in the
+       window of another boundary than the known one, the decision follows
+       only once the resynchronization has recomputed the start of the
+       hypercycle, so a boundary within about 10 cycles of the landing is
+       missed. Such a switch waits a hypercycle and counts as late.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can

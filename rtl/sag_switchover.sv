@@ -218,18 +218,21 @@ module sag_switchover
   // Keep the last compare with D made on a steady start, because the boundary swap falls in the
   // cycles after a wrap, while the start is being updated. D stays at A across a wrap from a
   // start before A, because A lies on a boundary, so pinned_r keeps B_D usable while the start
-  // settles after such a wrap. Only a snap inside a resynchronization can move D elsewhere.
+  // settles after such a wrap. Only a snap can move D elsewhere, and the tracked position
+  // comes back two cycles after it.
   logic [3:0] settle_r;
   logic       settled;
   logic       past_d_r;
   logic       pinned_r;
+  logic       track_prev_r;
   logic       bd_known;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_r <= '0;
-      past_d_r <= 1'b0;
-      pinned_r <= 1'b0;
+      settle_r     <= '0;
+      past_d_r     <= 1'b0;
+      pinned_r     <= 1'b0;
+      track_prev_r <= 1'b0;
     end else begin
       if (!i_cycle_start_ok) begin
         settle_r <= '0;
@@ -241,7 +244,8 @@ module sag_switchover
       end else if (land) begin
         past_d_r <= 1'b1;
       end
-      if (!i_cycle_start_ok && i_resync) begin
+      track_prev_r <= i_next_track;
+      if (i_next_track && !track_prev_r) begin
         pinned_r <= 1'b0;
       end else if (settled && compare_ok_r[1] && i_cycle_start_ok) begin
         pinned_r <= !reached_a_r;
@@ -313,6 +317,8 @@ module sag_switchover
   logic                due_next_r;
   logic                due_r;
   logic                in_margin_next_r;
+  logic                before_next_r;
+  logic                before_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,18 +327,42 @@ module sag_switchover
       due_next_r       <= 1'b0;
       due_r            <= 1'b0;
       in_margin_next_r <= 1'b0;
+      before_next_r    <= 1'b0;
+      before_last_r    <= 1'b0;
     end else begin
       probe_ok_r       <= i_probe_valid;
       probe_ok_dly_r   <= {probe_ok_dly_r[0], probe_ok_r};
       due_next_r       <= probe_ok_r && combine_parts(compare_sample_r);
       due_r            <= due_next_r;
       in_margin_next_r <= probe_ok_r && combine_parts(compare_dpoint_r);
+      before_next_r    <= probe_ok_r && !combine_parts(compare_dpoint_r);
+      before_last_r    <= before_next_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
     compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
+  end
+
+  // Keep the two compares of consecutive samples with E_D usable together
+  //
+  // Any D at or after A on a boundary is the right one for a time in its hypercycle, so two
+  // consecutive samples that pass E_D and not B_D cross the decision point of the switch,
+  // also after a step and before the resynchronization has recomputed the start. They need
+  // the same D, which dpoint_same_r checks, and a D computed for this commit (frame_ok_r).
+  // The late flag of that D comes with it, as D at or after B, which is D other than A.
+  ptp_t       dpoint_prev_r;
+  logic       dpoint_same_r;
+  logic       dpoint_same_dly_r;
+  logic [3:0] d_late_r;
+  logic       frame_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    dpoint_prev_r     <= dpoint_r;
+    dpoint_same_r     <= dpoint_r == dpoint_prev_r;
+    dpoint_same_dly_r <= dpoint_same_r;
+    d_late_r          <= {d_late_r[2:0], start_d_r != time_a};
   end
 
   // Decide and swap for the next output cycle
@@ -342,9 +372,10 @@ module sag_switchover
   logic             decide;
   logic             jump_ok;
   logic             carry;
-  logic             land_r;
-  logic             land_late_r;
-  logic             land_next_r;
+  logic             crossing;
+  logic             cross_r;
+  logic             cross_late_r;
+  logic             cross_next_r;
   logic             land_bnd;
   logic             land;
   logic             bnd_swap;
@@ -362,14 +393,20 @@ module sag_switchover
       && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
 
   // A forward step from before the decision point that lands past B_D decides in the cycle
-  // before the last one ahead of the step, so that the swap can follow in that last cycle. One
-  // that lands in the window before B_D decides in the first output cycle after the step, or in
-  // the last one ahead of it where the first one already holds B_D.
-  assign jump_ok    = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && bd_known
-      && compare_ok_r[1] && (!reached_a_r || (i_next_pos < thr_r));
+  // before the last one ahead of the step, so that the swap can follow in that last cycle. The
+  // sample before the step must lie before E_D, compared with the same D, and D must be known
+  // for it, also while the start is updated after a wrap from before A.
+  assign jump_ok = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && bd_known
+      && before_last_r && dpoint_same_dly_r;
   assign carry = jump_ok && due_next_r;
-  assign land_bnd = land_r && due_next_r;
-  assign land = armed_r && !dec_r && !cancel && (land_bnd || land_next_r);
+
+  // Time samples that cross E_D decide in the output cycle of the sample at E_D, or in the one
+  // before it where that one already holds B_D. This takes a step that lands in the window,
+  // and a crossing inside a resynchronization, in their exact cycle.
+  assign crossing = frame_ok_r && dpoint_same_dly_r && in_margin_next_r && before_last_r
+      && !due_next_r;
+  assign land_bnd = cross_r && due_next_r;
+  assign land = armed_r && !dec_r && !cancel && (land_bnd || cross_next_r);
   assign dec_any = decide || carry || land;
 
   // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
@@ -387,15 +424,16 @@ module sag_switchover
   // holds the new entries and the lead of its new list
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r      <= 1'b0;
-      armed_r     <= 1'b0;
-      dec_r       <= 1'b0;
-      late_r      <= 1'b0;
-      arm_cnt_r   <= '0;
-      missed_r    <= 1'b0;
-      land_r      <= 1'b0;
-      land_next_r <= 1'b0;
-      o_reseek    <= 1'b0;
+      pend_r       <= 1'b0;
+      armed_r      <= 1'b0;
+      dec_r        <= 1'b0;
+      late_r       <= 1'b0;
+      arm_cnt_r    <= '0;
+      missed_r     <= 1'b0;
+      cross_r      <= 1'b0;
+      cross_next_r <= 1'b0;
+      frame_ok_r   <= 1'b0;
+      o_reseek     <= 1'b0;
     end else begin
       o_reseek <= swap && !bnd_swap && (i_lookup || !i_resync);
       if (i_sw_ready) begin
@@ -416,7 +454,7 @@ module sag_switchover
         dec_r <= 1'b0;
       end else if (dec_any) begin
         dec_r  <= 1'b1;
-        late_r <= land ? land_late_r : reached_b_r;
+        late_r <= (decide || carry) ? reached_b_r : cross_late_r;
       end
 
       // Follow the window of the tracked position
@@ -430,12 +468,17 @@ module sag_switchover
         end
       end
 
-      // A step that lands in the window before B_D, where the sample after it passes B_D or
-      // else one cycle later. A second step meanwhile decides by itself.
-      land_r      <= jump_ok && !due_next_r && in_margin_next_r;
-      land_next_r <= land_r && !due_next_r && !i_jump_next;
-      if (jump_ok) begin
-        land_late_r <= reached_b_r;
+      // Follow a crossing of E_D to the output cycle of its sample, or to the one before it
+      // where the sample after it passes B_D
+      cross_r      <= crossing;
+      cross_next_r <= cross_r && !due_next_r;
+      if (crossing) begin
+        cross_late_r <= d_late_r[3];
+      end
+      if (i_sw_ready) begin
+        frame_ok_r <= 1'b0;
+      end else if (armed_r && bd_known && compare_ok_r[1] && i_cycle_start_ok) begin
+        frame_ok_r <= 1'b1;
       end
     end
   end
