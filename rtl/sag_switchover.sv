@@ -226,6 +226,7 @@ module sag_switchover
   logic       pinned_r;
   logic       track_prev_r;
   logic       bd_known;
+  logic       land;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,7 +378,6 @@ module sag_switchover
   logic             cross_late_r;
   logic             cross_next_r;
   logic             land_bnd;
-  logic             land;
   logic             bnd_swap;
   logic             swap;
   logic             cancel;
