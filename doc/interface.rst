@@ -1110,18 +1110,18 @@ whose position is at least ``8,000,000 - SWITCH_MARGIN``, also inside a
 resynchronization and before the first switch, and ``STATUS.decided`` then
 rises. A forward step that lands in that stretch before B decides in the first
 output cycle after the step, or in the last cycle ahead of the step where the
-first one after it already holds B. Where the cycle lies in a
-resynchronization that has not yet recomputed the start of the hypercycle, as
-after a rise of ``i_ptp_valid``, the decision follows once it has, at most 10
-cycles later. The block needs 528 cycles after the acceptance to reduce the
-change time, fetch the first entries of the new lists and find their hold
-leads, so a commit accepted less than 528 cycles before that cycle waits for
-the next boundary. If B is later than the first boundary at or after C, the
-switch is late: ``LATE_COUNT`` counts and ``IRQ_STATUS[3]`` is set. In the
-output cycle that holds B, every port's list, the placement records and the
-filter table become active together, ``STATUS.pending`` and ``STATUS.decided``
-fall, ``STATUS.active`` rises, ``SWITCH_COUNT`` counts and ``IRQ_STATUS[2]``
-is set. A backward time step never undoes a switch.
+first one after it already holds B. After a rise of ``i_ptp_valid`` into that
+stretch the decision follows once the resynchronization has recomputed the
+start of the hypercycle, at most 10 cycles later. The block needs 528 cycles
+after the acceptance to reduce the change time, fetch the first entries of the
+new lists and find their hold leads, so a commit accepted less than 528 cycles
+before that cycle waits for the next boundary. If B is later than the first
+boundary at or after C, the switch is late: ``LATE_COUNT`` counts and
+``IRQ_STATUS[3]`` is set. In the output cycle that holds B, every port's list,
+the placement records and the filter table become active together,
+``STATUS.pending`` and ``STATUS.decided`` fall, ``STATUS.active`` rises,
+``SWITCH_COUNT`` counts and ``IRQ_STATUS[2]`` is set. A backward time step
+never undoes a switch.
 
 Between the decision and the boundary each port drives hold as its old list's
 hold OR the new list's lead. An entry asks for hold from its start when its
