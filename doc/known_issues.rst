@@ -40,8 +40,10 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        outputs stay on the old lists.
    * - ``tb_top.switch_resync_lead_hold``
      - After a step from an old window to 3,500, 2,500 or 1,400 ns before the
-       boundary, the switch is not decided and hold of port 1 falls when the
-       resynchronization ends, although the new list's lead asks for it.
+       boundary, hold of port 1 is low for one cycle at the end of the
+       resynchronization, although the new list's lead asks for it. When
+       that step comes 84 cycles after the step into the old window, the
+       switch is not decided and hold stays low up to the boundary.
    * - ``tb_top.switch_carry_hypercycle_start``
      - A forward step over the boundary from positions 2 to 20 ns of the
        hypercycle that ends there does not carry the commit, so the boundary

@@ -279,8 +279,10 @@ again within 128 cycles of the step. ``switch_resync_lead_hold`` switches to a
 list with one window of stream 0x61 at 7 ms on port 1 and commits a list that
 adds a window over the boundary (slots 31,240 to 22), with ``HOLD_ADVANCE`` at
 1,024 ns and ``ARRIVAL_LATE`` and ``FWD_LATENCY`` at 0. It steps into the old
-window at 7,000,300 ns and then to 3,500, 2,500 and 1,400 ns before the
-boundary, where the old list is free and the new list's lead holds. Within a
+window at 7,000,300 ns and, 1,500 cycles later, to 3,500, 2,500 and 1,400 ns
+before the boundary, where the old list is free and the new list's lead
+holds. A last case takes the second step as soon as the first
+resynchronization has ended. Within a
 resynchronization window the gate monitor accepts any gate state and hold,
 which is looser than the rule that they keep their state, so the test checks
 itself that hold of port 1 stays set in every cycle from the last one ahead

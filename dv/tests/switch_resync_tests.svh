@@ -162,9 +162,9 @@
   endtask
 
   // Old window of stream 0x61 at 7 ms on port 1, and a new list that adds a window over the
-  // boundary. A step into the old window, then one to land_ns before the boundary, where the
-  // old list is free and the new list's lead asks for hold.
-  task automatic resync_lead_case(longint land_ns, string what);
+  // boundary. A step into the old window, then one run_cycles later to land_ns before the
+  // boundary, where the old list is free and the new list's lead asks for hold.
+  task automatic resync_lead_case(longint run_cycles, longint land_ns, string what);
     logic [127:0] boundary;
     logic [127:0] hyper_start;
     logic [8:0] state;
@@ -173,6 +173,7 @@
     longint k_step;
     longint k_end;
     longint first_low = -1;
+    logic [7:0] first_gate;
     int unsigned low_cycles = 0;
     bench_start(400_000);
     configure_ports();
@@ -207,7 +208,7 @@
     // Step into the old window
     k_first = u_ptp.next_free() + 2;
     step_at(k_first, longint'(hyper_start + 128'd7_000_300 - ns_at(k_first)));
-    while (u_ptp.cycle < k_first + SF_SETTLE) @(negedge clk);
+    while (u_ptp.cycle < k_first + run_cycles) @(negedge clk);
 
     // Step to the landing from a cycle that holds the old window's hold
     k_step = u_ptp.next_free() + 2;
@@ -223,14 +224,17 @@
     while (u_ptp.cycle < k_step - 1) @(posedge clk);
     while (u_ptp.cycle < k_end) begin
       if (hold[1] !== 1'b1) begin
-        if (first_low < 0) first_low = u_ptp.cycle;
+        if (first_low < 0) begin
+          first_low = u_ptp.cycle;
+          first_gate = gate_state[1];
+        end
         low_cycles++;
       end
       @(posedge clk);
     end
     if (first_low >= 0)
       note($sformatf("%s: port 1 hold low in %0d cycles, first in cycle %0d (gates %02h)", what,
-                     low_cycles, first_low, gate_state[1]));
+                     low_cycles, first_low, first_gate));
     check(low_cycles == 0,
           $sformatf("%s: port 1 hold low in %0d cycles between the step and the boundary, first in cycle %0d",
                     what, low_cycles, first_low));
@@ -241,9 +245,12 @@
 
   task automatic test_resync_lead_hold();
     longint landings[$] = '{3_500, 2_500, 1_400};
+
+    // Step from the old window 2.8 us after entering it, then after its resynchronization
     foreach (landings[i])
-      resync_lead_case(landings[i], $sformatf("step to %s ns before the boundary",
-                                              grouped(landings[i])));
+      resync_lead_case(1_500, landings[i], $sformatf("step to %s ns before the boundary",
+                                                     grouped(landings[i])));
+    resync_lead_case(SF_SETTLE, 3_500, "step to 3,500 ns before the boundary, soon after the first");
   endtask
 
   // After a switch, a commit with its change time on the boundary 2.1 ms ahead, a step to
