@@ -27,17 +27,17 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        for a preemptable fragment on the wire and ends 290 ns into the class
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
-
    * - ``tb_top.switch_first_step_margin``
      - A step from before the decision point to 500 ns past it, or to 3 ns
        before it, is not decided in its first cycle at the decision point.
-       At the first switch after reset it is never decided, the boundary
-       passes without a switch and ``STATUS`` stays 0x22. At a later switch
-       the decision comes only after the resynchronization.
+       At the first switch after reset it is not decided and the boundary
+       passes without a switch (``STATUS`` 0x22 after it). At a later switch
+       the decision comes later than that cycle, and the switch comes at the
+       boundary.
    * - ``tb_top.switch_step_into_lookup``
      - A step from before the decision point to 4 to 68 ns before the
-       boundary is not decided, the boundary passes without a switch and the
-       outputs stay on the old lists.
+       boundary is not decided, and the boundary passes without a switch
+       (``STATUS`` 0x26 after it).
    * - ``tb_top.switch_resync_lead_hold``
      - After a step from an old window to 3,500, 2,500 or 1,400 ns before the
        boundary, hold of port 1 is low for one cycle at the end of the
