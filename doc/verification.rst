@@ -266,31 +266,39 @@ the wire when the windows at slot 0 open.
 
 The four tests of switch decisions inside a resynchronization read
 ``STATUS`` in an access whose setup phase falls in a chosen output cycle, so
-that ``STATUS.decided`` is checked in the exact cycle of the decision. This is
-the first cycle after a step that lands at or past the decision point, and
-the first cycle at the decision point otherwise. Each case starts from reset
-and sweeps a fixed list of landings or positions, so the tests draw nothing.
-``switch_first_step_margin`` steps from 20 us before the decision point of
-the first switch after reset, and of a second switch. ``switch_step_into_lookup``
-commits for a boundary 2.1 ms ahead, steps to 20 us before its decision point
-and then to 62, 4, 20, 40 and 68 ns before the boundary. The switch must come
-in the output cycle that holds the boundary and the outputs must be exact
-again within 128 cycles of the step. ``switch_resync_lead_hold`` switches to a
-list with one window of stream 0x61 at 7 ms on port 1 and commits a list that
-adds a window over the boundary (slots 31,240 to 22), with ``HOLD_ADVANCE`` at
-1,024 ns and ``ARRIVAL_LATE`` and ``FWD_LATENCY`` at 0. It steps into the old
-window at 7,000,300 ns and, 1,500 cycles later, to 3,500, 2,500 and 1,400 ns
-before the boundary, where the old list is free and the new list's lead
-holds. A last case takes the second step as soon as the first
-resynchronization has ended. Within a
+that ``STATUS.decided`` is checked in the exact cycle of the decision. That
+is the first cycle at or past the decision point, which after a step landing
+there is the first cycle after the step. The same read is checked on every
+ordinary switch that precedes a case. Each case starts from reset and the
+landings and positions are fixed lists, so the tests draw nothing. Every case
+must switch in the output cycle that holds the boundary, count once in
+``SWITCH_COUNT`` and not in ``LATE_COUNT``, and leave ``IRQ_STATUS[3]``
+clear.
+
+``switch_first_step_margin`` steps from 20 us before the decision point to
+500 ns past it and to 3 ns before it at the first switch after reset, and to
+500 ns past it at a second switch. ``switch_step_into_lookup`` commits for a
+boundary 2.1 ms ahead, steps to 20 us before its decision point, and then to
+62, 4, 20, 40 and 68 ns before the boundary. The outputs must be exact again
+within 128 cycles of the step reaching the input.
+
+``switch_resync_lead_hold`` switches to a list with one window of stream 0x61
+at 7 ms on port 1 and commits a list that adds a window over the boundary
+(slots 31,240 to 22), with ``HOLD_ADVANCE`` at 1,024 ns and ``ARRIVAL_LATE``
+and ``FWD_LATENCY`` at 0. It steps into the old window at 7,000,300 ns and,
+1,500 cycles later, to 3,500, 2,500 and 1,400 ns before the boundary, where
+the old list is free and the new list's lead holds. A last case takes the
+second step as soon as the first resynchronization has ended. Within a
 resynchronization window the gate monitor accepts any gate state and hold,
-which is looser than the rule that they keep their state, so the test checks
-itself that hold of port 1 stays set in every cycle from the last one ahead
-of the step to the boundary. ``switch_carry_hypercycle_start`` commits with
-its change time on the boundary, steps back to 3 us before the hypercycle
-that ends there, and steps over the boundary from positions 0 to 24 ns. The
-switch must be decided in the cycle before the last one ahead of the step,
-come in the last cycle ahead of the step and not be late.
+which is looser than the rule that they keep their state, so the test itself
+requires hold of port 1 in every cycle from the last one ahead of the step
+to the boundary.
+
+``switch_carry_hypercycle_start`` commits with its change time on the
+boundary, steps back to 3 us before the hypercycle that ends there, and steps
+over the boundary from positions 0 to 24 ns of that hypercycle. The switch
+must be decided in the cycle before the last one ahead of the step and come
+in the last cycle ahead of the step.
 
 ``tb_top.switch_new_class_head`` and ``tb_top.first_switch_head_window``
 require that every express frame of a class that the new list schedules and

@@ -169,6 +169,7 @@
     logic [127:0] hyper_start;
     logic [8:0] state;
     int unsigned from_position;
+    longint k_decide;
     longint k_first;
     longint k_step;
     longint k_end;
@@ -188,6 +189,8 @@
     commit_full(boundary_after(u_ptp.cycle, 300_000));
     check(model.rec_shadow[1][0] == LEAD_OLD_SLOT,
           $sformatf("%s: old window at slot %0d", what, model.rec_shadow[1][0]));
+    k_decide = first_cycle_at(switch_ns - 128'(switch_margin_ns));
+    expect_decided_from(k_decide - 4, k_decide, "ordinary switch");
     wait_switch();
 
     // Commit the new list for a boundary 2.1 ms ahead
@@ -241,6 +244,7 @@
 
     wait_switch();
     sf_check_switch(boundary, what);
+    expect_on_time_flags(what);
   endtask
 
   task automatic test_resync_lead_hold();
