@@ -28,12 +28,12 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        6 window at slot 0. See the weakness on express frames behind a
        preemptable fragment.
    * - ``tb_top.switch_resync_lead_hold``
-     - The test steps onto the new list's lead about 120 cycles after the
-       commit was accepted, before the 528 cycles that the block needs to
-       decide, so by the specification the commit waits for the next
-       boundary and counts as late, with no lead before the first one. The
-       test expects the switch at the first boundary. With its steps 600
-       cycles after the acceptance it passes.
+     - Its last case steps onto the new list's lead about 120 cycles after
+       the commit was accepted, before the 528 cycles that the block needs to
+       decide, so by the specification the commit waits for the next boundary
+       and counts as late, with no lead before the first one. The test
+       expects the switch at the first boundary. Its cases that step 1,500
+       cycles into the old window pass.
 
 Not built yet
 -------------
