@@ -484,7 +484,9 @@ module sag_switchover
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_next_track) begin
+    if (!i_rst_n) begin
+      last_pos_r <= '0;
+    end else if (i_next_track) begin
       last_pos_r <= i_next_pos;
     end
   end
