@@ -21,6 +21,13 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
+   * - ``tb_top.switch_resync_lead_hold``
+     - Its last case steps onto the new list's lead about 120 cycles after
+       the commit was accepted, before the 528 cycles that the block needs to
+       decide, so by the specification the commit waits for the next boundary
+       and counts as late, with no lead before the first one. The test
+       expects the switch at the first boundary. Its cases that step 1,500
+       cycles into the old window pass.
 
 Not built yet
 -------------
@@ -67,11 +74,18 @@ Weaknesses
    * - A switch whose boundary falls in a lookup
      - The lookup of the resynchronization starts again on the new lists, so
        the gates and hold keep their state for up to 64 more cycles.
-   * - A forward step in the first cycles of a hypercycle
-     - A step whose last cycle ahead lies within 16 cycles of the start
-       of a hypercycle does not carry a commit over its decision point,
-       because the start of the hypercycle is still being updated, so such a
-       switch waits a hypercycle and counts as late.
+   * - A step soon after the boundary of a commit moves
+     - A step carries a commit past its boundary only once the block knows
+       that boundary for the time before the step. The boundary moves at a
+       wrap only for a commit accepted too late for the decision point of the
+       hypercycle that ends there, and is known again about 12 cycles after
+       the wrap. After a step it is known again about 18 output cycles after
+       that step reached the outputs. A step whose last cycle ahead lies
+       within these cycles does not carry the commit. Where it lands in the
+       window of another boundary than the known one, the decision follows
+       only once the resynchronization has recomputed the start of the
+       hypercycle, so a boundary within about 10 cycles of the landing is
+       missed. Such a switch waits a hypercycle and counts as late.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can

@@ -214,6 +214,7 @@ module tb_top #(
   `include "switch_head_tests.svh"
   `include "express_fragment_tests.svh"
   `include "step_output_tests.svh"
+  `include "switch_resync_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -254,6 +255,7 @@ module tb_top #(
     if (!found) switch_head_dispatch(test_name, found);
     if (!found) express_fragment_dispatch(test_name, found);
     if (!found) step_output_dispatch(test_name, found);
+    if (!found) switch_resync_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
