@@ -1196,8 +1196,10 @@ A forward step can also carry a commit that was accepted at least 528 cycles
 earlier and is not yet decided from before its decision point to past its
 boundary B. The switch is then decided in the output cycle before the last one
 ahead of the step, with ``STATUS.decided`` set for that one cycle, and takes
-place in the last cycle ahead of the step, which holds B. It is late only when
-B is later than the first boundary at or after C. A commit whose decision
+place in the last cycle ahead of the step, which holds B. The same holds when
+that last cycle is the first cycle whose position is in the window, so the
+decision then falls in the cycle before the window. It is late only when B is
+later than the first boundary at or after C. A commit whose decision
 point in the current hypercycle has already passed waits for the decision of a
 later boundary. A rise of ``i_ptp_valid`` carries no commit that is not yet
 decided, so such a commit waits for a later boundary and counts as late.
