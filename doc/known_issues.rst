@@ -21,13 +21,6 @@ Each test below is marked ``known`` in its ``tests.txt`` file.
        sent in the old run of stream 1, so the wire monitor fails the test,
        although the block keeps every rule. The filter drops such frames
        (``UNMATCHED``), so they cannot reach a queue in the switch.
-   * - ``tb_top.switch_resync_lead_hold``
-     - Its last case steps onto the new list's lead about 120 cycles after
-       the commit was accepted, before the 528 cycles that the block needs to
-       decide, so by the specification the commit waits for the next boundary
-       and counts as late, with no lead before the first one. The test
-       expects the switch at the first boundary. Its cases that step 1,500
-       cycles into the old window pass.
 
 Not built yet
 -------------

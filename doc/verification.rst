@@ -177,8 +177,9 @@ reach it.
    * - A switch decided inside a resynchronization: the first switch after
        reset with a step to 500 ns past its decision point and to 3 ns before
        it, a step from before the decision point to 4 to 68 ns before the
-       boundary, a step onto the new list's lead from an old window, and a
-       forward step over the boundary from the first 24 ns of a hypercycle
+       boundary, a step onto the new list's lead from an old window, also
+       too soon after the commit to switch on time, and a forward step over
+       the boundary from the first 24 ns of a hypercycle
      - ``tb_top.switch_first_step_margin``, ``tb_top.switch_step_into_lookup``,
        ``tb_top.switch_resync_lead_hold``,
        ``tb_top.switch_carry_hypercycle_start``
@@ -310,7 +311,7 @@ ordinary switch that precedes a case. Each case starts from reset and the
 landings and positions are fixed lists, so the tests draw nothing. Every case
 must switch in the output cycle that holds the boundary, count once in
 ``SWITCH_COUNT`` and not in ``LATE_COUNT``, and leave ``IRQ_STATUS[3]``
-clear.
+clear, except the late case of ``switch_resync_lead_hold`` below.
 
 ``switch_first_step_margin`` steps from 20 us before the decision point to
 500 ns past it and to 3 ns before it at the first switch after reset, and to
@@ -324,12 +325,20 @@ at 7 ms on port 1 and commits a list that adds a window over the boundary
 (slots 31,240 to 22), with ``HOLD_ADVANCE`` at 1,024 ns and ``ARRIVAL_LATE``
 and ``FWD_LATENCY`` at 0. It steps into the old window at 7,000,300 ns and,
 1,500 cycles later, to 3,500, 2,500 and 1,400 ns before the boundary, where
-the old list is free and the new list's lead holds. A last case takes the
-second step as soon as the first resynchronization has ended. Within a
+the old list is free and the new list's lead holds. Within a
 resynchronization window the gate monitor accepts any gate state and hold,
 which is looser than the rule that they keep their state, so the test itself
 requires hold of port 1 in every cycle from the last one ahead of the step
 to the boundary.
+
+Two more cases take the second step as soon as the first resynchronization
+has ended. With the steps right after the commit, the landing comes about 120
+cycles after the acceptance, less than the 528 cycles that the block needs, so
+the switch must wait for the next boundary and count as late, with
+``STATUS.decided`` clear and port 1 on the old list up to the first boundary.
+With the commit accepted 600 cycles before the steps, port 1 must hold and the
+switch must come at the first boundary. The gate monitor places the switch
+again once the steps are scheduled.
 
 ``switch_carry_hypercycle_start`` commits with its change time on the
 boundary, steps back to 3 us before the hypercycle that ends there, and steps

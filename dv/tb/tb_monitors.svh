@@ -276,20 +276,24 @@
     return windows[i].last_mismatch - windows[i].first + 1;
   endfunction
 
-  // Take the shadow lists and the boundary of an accepted commit
-  function automatic void expect_switch(logic [127:0] change_ns);
-    logic [127:0] first_boundary;
-    logic [127:0] accept_ns;
-    string kind;
-    int unsigned pos = position_of(change_ns);
-    first_boundary = pos == 0 ? change_ns : change_ns + 128'(CYCLE_NS - pos);
-
-    // The block needs 528 cycles after acceptance before it can decide
-    accept_ns = ns_at(accept_cycle + 528);
-    switch_margin_ns = longint'(model.lcfg.switch_margin);
+  // Place the pending switch on the time source as scheduled now. The block needs 528 cycles
+  // after acceptance before it can decide, so a test that steps the time soon after a commit
+  // places the switch again once its steps are scheduled.
+  function automatic void place_switch(logic [127:0] first_boundary);
+    logic [127:0] accept_ns = ns_at(accept_cycle + 528);
     switch_ns = first_boundary;
     while (switch_ns < accept_ns + 128'(switch_margin_ns)) switch_ns += 128'(CYCLE_NS);
     switch_late = switch_ns != first_boundary;
+  endfunction
+
+  // Take the shadow lists and the boundary of an accepted commit
+  function automatic void expect_switch(logic [127:0] change_ns);
+    logic [127:0] first_boundary;
+    string kind;
+    int unsigned pos = position_of(change_ns);
+    first_boundary = pos == 0 ? change_ns : change_ns + 128'(CYCLE_NS - pos);
+    switch_margin_ns = longint'(model.lcfg.switch_margin);
+    place_switch(first_boundary);
     for (int p = 0; p < PORTS; p++) begin
       list_next[p].delete();
       next_cached[p] = 0;

@@ -47,8 +47,8 @@
                                                  dut_switch_cycle));
   endtask
 
-  // One switch since sf_mark, in the output cycle that holds the boundary, and on time
-  task automatic sf_check_switch(logic [127:0] boundary, string what);
+  // One switch since sf_mark, in the output cycle that holds the boundary, on time unless late
+  task automatic sf_check_switch(logic [127:0] boundary, string what, bit late = 0);
     logic [31:0] status;
     longint k = dut_switch_cycle;
     check(!switch_pending, $sformatf("%s: the monitor saw no switch", what));
@@ -65,7 +65,7 @@
             $sformatf("%s: switch cycle %0d does not hold the boundary", what, k));
     end
     bench_expect(A_SWITCH_COUNT, sf_switch_count + 1, '1, $sformatf("%s: SWITCH_COUNT", what));
-    bench_expect(A_LATE_COUNT, sf_late_count, '1, $sformatf("%s: LATE_COUNT", what));
+    bench_expect(A_LATE_COUNT, sf_late_count + 32'(late), '1, $sformatf("%s: LATE_COUNT", what));
     bench_read(A_STATUS, status);
     check(status[2] && !status[1] && !status[8],
           $sformatf("%s: STATUS 0x%08h after the switch", what, status));

@@ -161,13 +161,26 @@
       lookup_case(landings[i], $sformatf("step to %0d ns before the boundary", landings[i]));
   endtask
 
+  // Check the interrupt flags of one late switch
+  task automatic expect_late_flags(string what);
+    logic [31:0] value;
+    bench_read(A_IRQ_STATUS, value);
+    check(value[2] && value[3], $sformatf("%s: IRQ_STATUS 0x%08h, expected switch and late", what,
+                                          value));
+  endtask
+
   // Old window of stream 0x61 at 7 ms on port 1, and a new list that adds a window over the
-  // boundary. A step into the old window, then one run_cycles later to land_ns before the
-  // boundary, where the old list is free and the new list's lead asks for hold.
-  task automatic resync_lead_case(longint run_cycles, longint land_ns, string what);
+  // boundary. wait_cycles after the acceptance, a step into the old window, then one
+  // run_cycles later to land_ns before the boundary, where the old list is free and the new
+  // list's lead asks for hold. The landing decides in the first cycle after the step, so the
+  // switch is late where that cycle comes less than 528 cycles after the acceptance.
+  task automatic resync_lead_case(longint wait_cycles, longint run_cycles, longint land_ns,
+                                  bit late, string what);
     logic [127:0] boundary;
+    logic [127:0] decision;
     logic [127:0] hyper_start;
     logic [8:0] state;
+    logic [31:0] status;
     int unsigned from_position;
     longint k_decide;
     longint k_first;
@@ -176,6 +189,7 @@
     longint first_low = -1;
     logic [7:0] first_gate;
     int unsigned low_cycles = 0;
+    int unsigned old_mismatches = 0;
     bench_start(400_000);
     configure_ports();
     bench_write(A_ARRIVAL_LATE, 0);
@@ -199,7 +213,7 @@
     sf_skip_to(2_100_000);
     commit_full(boundary_after(u_ptp.cycle, 1_900_000));
     boundary = switch_ns;
-    check(!switch_late, $sformatf("%s: switch expected late", what));
+    check(!switch_late, $sformatf("%s: switch expected late before the steps", what));
     check(model.rec_shadow[1][16] == LEAD_NEW_SLOT,
           $sformatf("%s: new window at slot %0d", what, model.rec_shadow[1][16]));
     note($sformatf("%s: new list lead of port 1 from position %0d", what, lead_start[1]));
@@ -207,8 +221,10 @@
           $sformatf("%s: the new list's lead does not cover the landing", what));
     sf_mark();
     hyper_start = boundary - 128'(CYCLE_NS);
+    decision = boundary - 128'(switch_margin_ns);
 
     // Step into the old window
+    while (u_ptp.cycle < accept_cycle + wait_cycles) @(negedge clk);
     k_first = u_ptp.next_free() + 2;
     step_at(k_first, longint'(hyper_start + 128'd7_000_300 - ns_at(k_first)));
     while (u_ptp.cycle < k_first + run_cycles) @(negedge clk);
@@ -220,8 +236,67 @@
     check(state[8], $sformatf("%s: old list does not hold at position %0d", what, from_position));
     step_at(k_step, longint'(boundary - ns_at(k_step)) - land_ns);
     k_end = cycle_holding(boundary);
-    note($sformatf("%s: step in cycle %0d from position %0d to %0d ns before the boundary", what,
-                   k_step, from_position, land_ns));
+    note($sformatf("%s: step in cycle %0d from position %0d to %0d ns before the boundary, %0d cycles after the acceptance",
+                   what, k_step, from_position, land_ns, k_step - accept_cycle));
+
+    // Place the switch again on the steps as scheduled
+    check(ns_at(k_step - 1) < decision && ns_at(k_step) >= decision,
+          $sformatf("%s: step in cycle %0d does not land past the decision point", what, k_step));
+    check((k_step - accept_cycle < 528) == late,
+          $sformatf("%s: landing %0d cycles after the acceptance", what, k_step - accept_cycle));
+    place_switch(boundary);
+    note($sformatf("%s: switch now expected at %0d.%09d (%s)", what,
+                   longint'(switch_ns / NS_PER_SEC_W), longint'(switch_ns % NS_PER_SEC_W),
+                   switch_late ? "late" : "on time"));
+    check(switch_late == late && switch_ns == boundary + (late ? 128'(CYCLE_NS) : 128'd0),
+          $sformatf("%s: monitor places the switch %s", what, switch_late ? "late" : "on time"));
+
+    if (late) begin
+      // Check pending and undecided in the cycle of the step
+      status_in_cycle(k_step, status);
+      check(status[1] && !status[8],
+            $sformatf("%s: STATUS 0x%08h in cycle %0d, expected pending and undecided", what,
+                      status, k_step));
+      state = list_state(list_active[1], position_at(k_step));
+      check(!state[8], $sformatf("%s: old list holds at the landing", what));
+
+      // Expect the old list's gates and hold of port 1 once the resynchronization has ended
+      while (u_ptp.cycle < k_step + SF_SETTLE) @(posedge clk);
+      while (u_ptp.cycle < k_end - 16) begin
+        state = list_state(list_active[1], position_at(u_ptp.cycle));
+        if (gate_state[1] !== state[7:0] || hold[1] !== state[8]) old_mismatches++;
+        @(posedge clk);
+      end
+      note($sformatf("%s: port 1 checked on the old list from cycle %0d to %0d, %0d off it", what,
+                     k_step + SF_SETTLE, k_end - 17, old_mismatches));
+      check(old_mismatches == 0,
+            $sformatf("%s: port 1 off the old list in %0d cycles before the boundary", what,
+                      old_mismatches));
+
+      // Check no decision before the boundary and no switch on it
+      status_in_cycle(k_end - 4, status);
+      check(status[1] && !status[8],
+            $sformatf("%s: STATUS 0x%08h in cycle %0d, expected pending and undecided", what,
+                      status, k_end - 4));
+      while (u_ptp.cycle < k_end + 2) @(negedge clk);
+      check(dut_switches == sf_switches,
+            $sformatf("%s: the block switched in cycle %0d", what, dut_switch_cycle));
+      bench_expect(A_SWITCH_COUNT, sf_switch_count, '1,
+                   $sformatf("%s: SWITCH_COUNT after the first boundary", what));
+      bench_read(A_STATUS, status);
+      note($sformatf("%s: no switch in cycle %0d, STATUS 0x%08h", what, k_end, status));
+      check(status[1] && !status[8],
+            $sformatf("%s: STATUS 0x%08h after the first boundary, expected pending and undecided",
+                      what, status));
+
+      // Expect the decision and the late switch at the next boundary
+      k_decide = first_cycle_at(switch_ns - 128'(switch_margin_ns));
+      expect_decided_from(k_decide - 4, k_decide, what);
+      wait_switch();
+      sf_check_switch(switch_ns, what, 1);
+      expect_late_flags(what);
+      return;
+    end
 
     // Expect hold in every cycle from the last one ahead of the step up to the boundary
     while (u_ptp.cycle < k_step - 1) @(posedge clk);
@@ -252,9 +327,12 @@
 
     // Step from the old window 2.8 us after entering it, then after its resynchronization
     foreach (landings[i])
-      resync_lead_case(1_500, landings[i], $sformatf("step to %s ns before the boundary",
-                                                     grouped(landings[i])));
-    resync_lead_case(SF_SETTLE, 3_500, "step to 3,500 ns before the boundary, soon after the first");
+      resync_lead_case(0, 1_500, landings[i], 0,
+                       $sformatf("step to %s ns before the boundary", grouped(landings[i])));
+    resync_lead_case(0, SF_SETTLE, 3_500, 1,
+                     "step to 3,500 ns before the boundary soon after the first and the commit");
+    resync_lead_case(600, SF_SETTLE, 3_500, 0,
+                     "step to 3,500 ns before the boundary soon after the first, 600 cycles after the commit");
   endtask
 
   // After a switch, a commit with its change time on the boundary 2.1 ms ahead, a step to
