@@ -843,6 +843,47 @@ module tb_gate_unit;
     adv(400);
   endtask
 
+  // Forward steps of 5,000 ns that land in the margin window, with the commit ready from 521 to
+  // 531 cycles ahead of the first output cycle after the step. A commit ready fewer than
+  // READY_LAT cycles ahead of that cycle has missed its decision point, so a second pass
+  // through the window takes it on to the next boundary.
+  task automatic scenario_decide_step_lead();
+    longint thr;
+    int     li;
+    thr = CYC - margin;
+    li  = 1;
+    for (int lead = 521; lead <= 531; lead++) begin
+      // Approach the window
+      while (now_pos() < thr - 3000) adv(1);
+      $display("decide_step_lead: lead %0d, list %0d, step at input %0d from position %0d",
+               lead, li, gc, now_pos());
+      commit_at(gc + LEAD - lead, li, first_ctime);
+      step_by(5000, 1'b1);
+      adv_to(2000);
+
+      // Pass the window again for a commit that missed
+      step_by((thr - 1000) - now_pos(), 1'b1);
+      adv_to(2000);
+
+      // Return to 6,000 ns before the window
+      step_by((thr - 6000) - now_pos(), 1'b1);
+      adv(400);
+      li = 3 - li;
+    end
+    adv(200);
+  endtask
+
+  // BASE_NS written and every default gate changed while time has never been valid
+  int dflt_flip_at = -1;
+
+  task automatic scenario_base_write_no_time();
+    commit_at(100, 1, first_ctime);
+    base_now = base0 + 64'sd2_345;
+    ev_base[1000] = base_now;
+    dflt_flip_at = 1500;
+    adv(4000);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "edges";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1024,6 +1065,15 @@ module tb_gate_unit;
         commit_at(100, 4, first_ctime);
         adv_to(20_000);
         adv(200);
+      end
+      "decide_step_lead": begin
+        start_time(64'sd80);
+        scenario_decide_step_lead();
+      end
+      "base_write_no_time": begin
+        lead_invalid = 3000;
+        start_time(64'sd80);
+        scenario_base_write_no_time();
       end
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -1595,6 +1645,12 @@ module tb_gate_unit;
 
       // Outputs of this cycle
       if (cyc >= 4 && cyc < ncyc - 2) check_cycle(cyc);
+
+      // Change every default gate for the outputs of the next cycle
+      if (cyc == dflt_flip_at) begin
+        for (int p = 0; p < PORTS; p++) cfg.port_cfg[p].dflt = ~cfg.port_cfg[p].dflt;
+        $display("[%0t] default gates changed at cycle %0d", $time, cyc);
+      end
       if (sw_cancel && m_pend && !m_dec) begin
         m_pend = 1'b0;
         $display("[%0t] commit cancelled at cycle %0d", $time, cyc);
