@@ -1223,8 +1223,10 @@ of a step or a rise of ``i_ptp_valid`` (c + ``TIME_LEAD`` - 1 for one
 presented in cycle c), and from the cycle after the setup phase of a
 ``BASE_NS`` write, the gates and hold keep their state and both times until
 close read zero until the resynchronization ends, so no express frame is
-chosen. Each port resumes its exact gates, hold and times until close when
-its own lookup ends, at most two cycles before ``o_cur_slot_valid`` rises. A
+chosen. A ``BASE_NS`` write before time is first valid after reset does not
+freeze the outputs, which follow the rule for no valid time given below.
+Each port resumes its exact gates, hold and times until close when its own
+lookup ends, at most two cycles before ``o_cur_slot_valid`` rises. A
 window that opens less than ``HOLD_ADVANCE`` after a resynchronization ends
 has a shorter hold lead, so a preemptable fragment can delay its frame. The
 resynchronization ends at most 64 cycles after the step appears at the input,

@@ -413,7 +413,9 @@ module sag_cycle_timer
   //
   // A step or valid rise reaches the outputs two cycles after bad5_r, so freeze_r covers the
   // last output cycle ahead of it. A BASE_NS write freezes from its setup phase to its trigger,
-  // because a seek of an earlier resynchronization can still come before the trigger.
+  // because a seek of an earlier resynchronization can still come before the trigger. A write
+  // before the first valid time does not freeze, because no seek follows it until time is
+  // valid and the outputs keep the default gates meanwhile.
   logic freeze_r;
 
   always_ff @(posedge i_clk) begin
@@ -424,7 +426,7 @@ module sag_cycle_timer
     end
   end
 
-  assign o_freeze = freeze_r || i_base_setup || i_base_written || base_pend_r;
+  assign o_freeze = freeze_r || (seen_r && (i_base_setup || i_base_written || base_pend_r));
 
   // Follow the start of the current hypercycle
   //
