@@ -57,6 +57,8 @@ module sag_switchover
   localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
   // Steady cycles of the hypercycle start before a step may decide
   localparam logic [3:0] SETTLE_CYCLES = 4'd9;
+  // Arm count from which A and the compares of D hold values of this commit
+  localparam int unsigned FRAME_CYCLES = 24;
 
   // Latch the request
   logic                  pend_r;
@@ -468,6 +470,12 @@ module sag_switchover
         end
       end
 
+      // Mark a commit missed where samples cross E_D before it is armed. This also covers a
+      // step into the window, which is not tracked until the snap.
+      if (!armed_r && (land_bnd || cross_next_r)) begin
+        missed_r <= 1'b1;
+      end
+
       // Follow a crossing of E_D to the output cycle of its sample, or to the one before it
       // where the sample after it passes B_D
       cross_r      <= crossing;
@@ -477,7 +485,8 @@ module sag_switchover
       end
       if (i_sw_ready) begin
         frame_ok_r <= 1'b0;
-      end else if (armed_r && bd_known && compare_ok_r[1] && i_cycle_start_ok) begin
+      end else if (pend_r && (arm_cnt_r >= CNT_W'(FRAME_CYCLES)) && bd_known && compare_ok_r[1]
+          && i_cycle_start_ok) begin
         frame_ok_r <= 1'b1;
       end
     end
