@@ -467,6 +467,80 @@ now fixed, and each names the test that runs its case.
        boundary), and the switch cycle check of the gate monitor in every
        top-level test
 
+Review of the resynchronization changes
+---------------------------------------
+
+The changes that keep the outputs from the last cycle ahead of a step, decide
+a switch inside a resynchronization and add the remainder allowance to the
+express length check were reviewed against the specification by a reviewer
+with no part in them. Cases were worked by hand and run in a copy of the gate
+and transmission selection unit benches. Rows S1 and S3 are fixed, S5 is
+settled in the specification, and S2, S4 and S6 are listed in the known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - S1
+     - A commit accepted 522 to 530 cycles before a forward step that lands
+       in the decision window was decided ten cycles after the step, with
+       both times until close unbounded 2.8 us before the boundary at the
+       first switch, or, below 528 cycles, decided for this boundary.
+     - medium
+     - A crossing of the decision point is followed from the arm count at
+       which the boundary compares belong to the commit, so an armed commit
+       decides in the exact cycle, and a crossing before the commit is armed
+       marks it missed, so it waits for a later boundary.
+     - ``tb_gate_unit.decide_step_lead`` (leads 521 to 531)
+   * - S2
+     - A step longer than the rest of the hypercycle within about 22 ns
+       after a wrap, for a commit accepted too late for the previous
+       decision point, or a second step within about 34 ns of a first, does
+       not carry the pending commit, which then switches a hypercycle late.
+     - low
+     - None. The boundary is not known again until the start of the
+       hypercycle has settled. Listed in the known issues.
+     - a run of the gate unit bench in the review copy, not in the suite
+   * - S3
+     - A ``BASE_NS`` write before time had ever been valid froze the gates
+       at the old default gates and both times until close at zero until
+       time became valid, so ``PORT_CFG`` writes had no effect meanwhile.
+     - medium
+     - A ``BASE_NS`` write keeps the outputs only once time has been valid
+       since reset.
+     - ``tb_gate_unit.base_write_no_time``
+   * - S4
+     - With ``HOLD_ADVANCE`` at 60,000 and the time until close unbounded,
+       a 1,522-byte express frame behind a preemptable frame fails the
+       length check, which compares with the saturated 65,535 ns.
+     - low
+     - None. The frame waits for the preemptable frame to end. Listed in
+       the known issues.
+     - a run of the transmission selection unit bench in the review copy,
+       not in the suite
+   * - S5
+     - A forward step past the boundary from the first cycle in the
+       decision window: the specification named that cycle for both the
+       decision and the switch.
+     - low
+     - The specification now states that the switch is decided in the cycle
+       before, as for a carry, which the block does.
+     - a run of the gate unit bench in the review copy, not in the suite
+   * - S6
+     - A rejected commit with a smaller ``HOLD_ADVANCE`` shrinks the
+       remainder allowance of the active schedule, because the allowance
+       takes the value of the last ``COMMIT`` write.
+     - low
+     - None. The specification states the value that the check takes, and
+       the case is listed in the known issues.
+     - none, found by reading
+
 Review of the FRER plan
 -----------------------
 

@@ -1317,7 +1317,7 @@ k - 1 and k, so a frame that passes the check ends at or before the close.
 While a preemptable frame is in progress, an express frame can wait for its
 non-preemptable remainder, so the check then needs ``8 * (bytes + 20) +
 HOLD_ADVANCE`` ns instead, with the ``HOLD_ADVANCE`` latched by the last
-commit. A preemptable frame is in progress in cycle k - 1 when
+``COMMIT`` write, accepted or not. A preemptable frame is in progress in cycle k - 1 when
 ``i_mm_pre_busy`` is high in it or a preemptable frame was started in cycle
 k - 1 or k - 2. A scheduled class is exempt while ``o_hold`` is high in cycle
 k - 1, because hold rises ``HOLD_ADVANCE`` ns ahead of its window. The

@@ -160,6 +160,21 @@ Weaknesses
        window instead, as when a resynchronization ends there, such a frame
        can wait for a remainder and run past the window's end. This follows
        from reading the design, and no test aims at it.
+   * - Remainder allowance from a rejected commit
+     - The length check of an express frame behind a preemptable frame adds
+       the ``HOLD_ADVANCE`` of the last ``COMMIT`` write, also of a commit
+       that was rejected, while hold still follows the active list. A
+       rejected commit with a smaller value therefore shrinks the allowance
+       of the active schedule. This follows from reading the design, and no
+       test aims at it.
+   * - Remainder allowance with a saturated time until close
+     - The check compares the frame's wire time plus ``HOLD_ADVANCE`` with
+       the time until close, which saturates at 65,535 ns. With
+       ``HOLD_ADVANCE`` above about 53 us, a 1,522-byte express frame behind
+       a preemptable frame therefore waits for that frame to end even where
+       the time until close is unbounded. This was seen in a run of a test
+       added to a copy of the transmission selection unit bench, which is
+       not in the suite.
    * - ``HOLD_ADVANCE`` below the MAC merge sublayer's remainder
      - The specification accepts 64 ns or more, but a preemptable frame can
        only be held once its non-preemptable remainder has gone out (about
