@@ -198,13 +198,11 @@ Weaknesses
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
    * - Ideal-clock report of ``sag_top``
-     - ``paths.txt`` of ``make synth`` on the RTL of commit 25540ae gives
-       -183.7 ps in a GCL lane, through wide nets that synthesis leaves to
-       layout to buffer and that the report times unbuffered (-423.4 ps on
-       the RTL of commit bc2c728). The layout estimate of synthesis meets
-       with 6 ps to spare. ``make pnr`` met with 117.4 ps at WC on the RTL
-       of commit bc2c728 and was not run on the present RTL, whose port
-       executor changed since.
+     - ``paths.txt`` of ``make synth`` gives -217.0 ps in a GCL lane,
+       through wide nets that synthesis leaves to layout to buffer and that
+       the report times unbuffered. The layout estimate of synthesis meets
+       with 30 ps to spare, and ``make pnr`` meets setup with 121.0 ps to
+       spare at WC.
 
 FRER unit
 ---------

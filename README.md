@@ -259,12 +259,8 @@ The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target and the test that measured it. Simulation
-figures are from seed 1. Synthesis, input-to-output path and equivalence
-figures of `sag_top` are from the RTL of commit 25540ae. Its layout figures
-are from the RTL of commit bc2c728, before the renames of the close time
-logic and the close time change at a switch, and `make pnr` was not run on
-`sag_top` since. The FRER figures and the synthesis figures of the gPTP core
-are from their RTL on main.
+figures are from seed 1. Synthesis, layout and equivalence figures are from
+the RTL on main.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
@@ -279,15 +275,15 @@ are from their RTL on main.
 | Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Synthesis, full size, slow corner | no negative slack | met with 6 ps to spare (layout estimate), worst ideal-clock slack -183.7 ps in a GCL lane through nets that layout buffers | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 205,399 cells, 44,830 registers, 72 macros | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 30 ps to spare (layout estimate), worst ideal-clock slack -217.0 ps in a GCL lane through nets that layout buffers | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 213,059 cells, 45,929 registers, 72 macros | `make synth` |
 | Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,299 output bits reached from an input port, every output driven by a flop | `make io-paths` |
-| Synthesized netlist equal to the RTL | proved | proved for the whole block (205,399 cells) in 161 s | `make equiv` |
-| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +117.4 ps, TNS 0 | `make pnr` |
-| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +3.4 ps at BC, +15.1 ps at WC | `make pnr` |
+| Synthesized netlist equal to the RTL | proved | proved for the whole block (213,059 cells) in 227 s | `make equiv` |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +121.0 ps, TNS 0 | `make pnr` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.8 ps at BC, +18.8 ps at WC | `make pnr` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr` |
-| Layout size | | 299,057 cells and 72 macros in a 418,960 um2 core, 41.1 % used | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved (231,931 cells) in 103 s | `make pnr` |
+| Layout size | | 304,967 cells and 72 macros in a 422,111 um2 core, 41.0 % used | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved (240,512 cells) in 271 s, beside a continuous-integration run | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
 | Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent (commit a2cc015) | `make mutants` |
 | Reduced-size proofs of `sag_top` units | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
@@ -305,8 +301,8 @@ are from their RTL on main.
 | Sweep of 256 streams from its tick, at that load | 4,096 cycles | 554 cycles, 581 at `TICK_CYCLES` 4,096, no overrun | `make test`, `tb_frer_top.frer_perf` |
 | Largest latency and ready low with every channel and a command on one stream, back to back | 88 and 80 cycles (specified bound) | 79 and 71 cycles | `make test`, `tb_frer_top.frer_arb_turn` |
 | Channels ready after reset | 300 cycles | 256 cycles | `make test`, `tb_frer_top.frer_reset_midtraffic` |
-| Synthesis, full size, slow corner | no negative slack | met with 5 ps to spare (layout estimate), worst ideal-clock slack -42.5 ps on the sign of the latent difference | `make synth` (the synthesis step of `make pnr TOP=sag_frer_top`) |
-| Cells, registers, RAM macros after synthesis | | 15,841 cells, 5,871 registers, 3 macros | `make synth` (the synthesis step of `make pnr TOP=sag_frer_top`) |
+| Synthesis, full size, slow corner | no negative slack | met with 5 ps to spare (layout estimate), worst ideal-clock slack -42.5 ps on the sign of the latent difference | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 15,841 cells, 5,871 registers, 3 macros | `make synth` |
 | Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +141.4 ps, TNS 0 | `make pnr TOP=sag_frer_top` |
 | Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +5.0 ps at BC, +26.6 ps at WC | `make pnr TOP=sag_frer_top` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr TOP=sag_frer_top` |
