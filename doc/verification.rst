@@ -657,9 +657,9 @@ bin. It fails when no testbench holds a covergroup bin.
      - direction, size below 1 us, below 10 us, exactly 10 us and above
        10 us, and their cross
 
-A ``make coverage`` run without ``FULL`` on the released RTL gave 98.2 % of
-lines (3,099 of 3,157), 98.1 % of branches (3,673 of 3,746) and 84 of 129
-covergroup bins.
+A ``make coverage`` run without ``FULL`` on the RTL of commit a20d140 gave
+98.3 % of lines (3,468 of 3,527), 98.2 % of branches (4,106 of 4,181) and 88
+of 129 covergroup bins.
 
 .. list-table::
    :header-rows: 1
@@ -675,9 +675,9 @@ covergroup bins.
    * - ``cg_stream``
      - 12 of 13 (length 6 of 6, egress ports 6 of 7)
    * - ``cg_step``
-     - 9 of 14 (direction 2 of 2, size 3 of 4, cross 4 of 8)
+     - 13 of 14 (direction 2 of 2, size 4 of 4, cross 7 of 8)
 
-The 45 empty bins and their reasons follow. The cross bins of
+The 41 empty bins and their reasons follow. The cross bins of
 ``cg_commit_fault`` are named mode, then code.
 
 .. list-table::
@@ -721,16 +721,9 @@ The 45 empty bins and their reasons follow. The cross bins of
        CRC, a reopened named entry, a second modified entry, or registers
        changed since the last commit (``HOLD_ADVANCE``, ``LOAD_CEILING``,
        ``PORT_ENABLE``, ``PORT_CFG``, ``START_GUARD``) would reach each bin.
-   * - ``cg_step.cp_size.under_1us``, ``forward_x_under_1us``,
-       ``backward_x_under_1us``
-     - Reachable, but no test steps by less than 1 us. A step just outside
-       ``INC_RANGE`` would reach them.
-   * - ``backward_x_under_10us``
-     - Reachable, but every backward step of the tests is 10 us or more.
-       ``tb_top.step_backward_edge`` with a shorter step would reach it.
-   * - ``backward_x_over_10us``
-     - Reached by ``tb_top.review_cancel_step_back``, which steps back by an
-       hour and is left out unless ``FULL=1``.
+   * - ``cg_step.forward_x_under_1us``
+     - Reachable, but no test steps forward by less than 1 us. A forward step
+       just outside ``INC_RANGE`` would reach it.
    * - ``cg_stream.cp_width.four``
      - Reachable, but no list of seed 1 places a stream on exactly four
        ports. ``commit_random`` draws 2 to 7 egress ports for one stream in
