@@ -216,6 +216,7 @@ module tb_top #(
   `include "step_output_tests.svh"
   `include "switch_resync_tests.svh"
   `include "late_hold_tests.svh"
+  `include "late_hold_random_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
