@@ -217,6 +217,7 @@ module tb_top #(
   `include "switch_resync_tests.svh"
   `include "late_hold_tests.svh"
   `include "late_hold_random_tests.svh"
+  `include "switch_step_pair_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -259,6 +260,7 @@ module tb_top #(
     if (!found) step_output_dispatch(test_name, found);
     if (!found) switch_resync_dispatch(test_name, found);
     if (!found) late_hold_dispatch(test_name, found);
+    if (!found) switch_step_pair_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
