@@ -215,6 +215,7 @@ module tb_top #(
   `include "express_fragment_tests.svh"
   `include "step_output_tests.svh"
   `include "switch_resync_tests.svh"
+  `include "switch_step_random_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -256,6 +257,7 @@ module tb_top #(
     if (!found) express_fragment_dispatch(test_name, found);
     if (!found) step_output_dispatch(test_name, found);
     if (!found) switch_resync_dispatch(test_name, found);
+    if (!found) switch_step_random_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
