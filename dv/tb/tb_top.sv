@@ -218,6 +218,7 @@ module tb_top #(
   `include "late_hold_tests.svh"
   `include "late_hold_random_tests.svh"
   `include "switch_step_pair_tests.svh"
+  `include "switch_step_random_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -261,6 +262,7 @@ module tb_top #(
     if (!found) switch_resync_dispatch(test_name, found);
     if (!found) late_hold_dispatch(test_name, found);
     if (!found) switch_step_pair_dispatch(test_name, found);
+    if (!found) switch_step_random_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();
