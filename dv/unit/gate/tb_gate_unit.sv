@@ -187,6 +187,7 @@ module tb_gate_unit;
   longint ev_base        [int];
   int     win_at         [   $];
   int     win_kind       [   $];
+  bit     step_after     [int];
   int     steps_expected;
   int     safe_expected;
 
@@ -519,6 +520,9 @@ module tb_gate_unit;
         skip_stat[k] = 1'b1;
       end
     end
+    // First output cycle after each time step
+    foreach (win_at[i]) if (win_kind[i] == 1) step_after[win_at[i]+LEAD] = 1'b1;
+
     // Freeze windows, from the last output cycle ahead of a step or valid rise, or the cycle
     // after the setup phase of a BASE_NS write
     foreach (win_at[i]) begin
@@ -629,6 +633,10 @@ module tb_gate_unit;
   endtask
 
   bit do_base;
+
+  // Check the decision, the switch and the late flag in every output cycle, also inside a
+  // resynchronization
+  bit strict_switch;
   longint first_ctime = -64'sd5;
 
   // Common first switch, head of the first list, jump to its tail and the second switch
@@ -873,6 +881,60 @@ module tb_gate_unit;
     adv(200);
   endtask
 
+  // A small step 2 to 3 ms into the hypercycle that ends at the boundary of a pending commit,
+  // then g input cycles later a step to 0.2 to 9 us past that boundary, for g from 1 to 26.
+  // Each commit is cancelled at the end, which a switched commit ignores.
+  int carries_expected;
+
+  task automatic scenario_carry_after_step();
+    int     li;
+    longint first;
+    li = 1;
+    adv(300);
+    for (int g = 1; g <= 26; g++) begin
+      step_by(64'sd2_000_000 + longint'($urandom_range(0, 1_000_000)) - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      adv(600);
+      first = (g % 3 == 2) ? -64'sd1000 : 64'sd1000;
+      $display("carry_after_step: gap %0d, first step %0d ns at input %0d", g, first, gc);
+      step_by(first, 1'b1);
+      adv(g);
+      step_by(CYC - now_pos() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      carries_expected++;
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A commit accepted too late for the decision point of the boundary ahead, so that its
+  // boundary moves at the wrap, then g input cycles after the first sample past that boundary
+  // a step to 0.2 to 9 us past the next one, for g from 1 to 16
+  task automatic scenario_carry_after_wrap();
+    int     li;
+    longint thr;
+    li  = 1;
+    thr = CYC - margin;
+    adv(300);
+    for (int g = 1; g <= 16; g++) begin
+      step_by((thr - 64'sd1500) - now_pos(), 1'b1);
+      adv_to(thr - 64'sd560);
+      commit_at(gc, li, 0);
+      while (now_pos() < thr) adv(1);
+      while (now_pos() >= thr) adv(1);
+      $display("carry_after_wrap: gap %0d, first sample past the boundary at input %0d", g, gc);
+      adv(g);
+      step_by(CYC - now_pos() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      carries_expected++;
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
   // BASE_NS written and every default gate changed while time has never been valid
   int dflt_flip_at = -1;
 
@@ -1070,6 +1132,16 @@ module tb_gate_unit;
         start_time(64'sd80);
         scenario_decide_step_lead();
       end
+      "carry_after_step": begin
+        strict_switch = 1'b1;
+        start_time(64'sd60);
+        scenario_carry_after_step();
+      end
+      "carry_after_wrap": begin
+        strict_switch = 1'b1;
+        start_time(-64'sd60);
+        scenario_carry_after_wrap();
+      end
       "base_write_no_time": begin
         lead_invalid = 3000;
         start_time(64'sd80);
@@ -1095,9 +1167,11 @@ module tb_gate_unit;
   int           m_cur;
   longint       m_ctime;
   longint       m_bc;
+  longint       m_bd;
   logic   [7:0] m_sched      [PORTS];
   int           m_swaps;
   int           m_lates;
+  int           m_carries;
 
   // Counters
   int           errors;
@@ -1332,6 +1406,7 @@ module tb_gate_unit;
     bit           bnd;
     bit           swap_k;
     bit           win;
+    bit           in_d;
     logic   [7:0] g_exp    [PORTS];
     bit           h_exp    [PORTS];
     longint       cs_exp   [PORTS];
@@ -1346,6 +1421,27 @@ module tb_gate_unit;
     px = posof(xabs, b);
     bnd = (pk == 0) || (pk + (tk1 - tk) > CYC);
 
+    // Carry over a forward step: where cycle k + 1 is the last one ahead of a step from before
+    // the decision point of its boundary, or from the first cycle of the window, to past that
+    // boundary, decide in cycle k. The boundary is the first one after t(k + 1), or the first
+    // one at or after the change time if that is later.
+    if (m_pend && !m_dec && k >= m_ready_from && step_after.exists(k + 2)) begin
+      longint tl;
+      longint bb;
+      tl = mf[k+1];
+      bb = tl + (CYC - posof(tl, b));
+      if (bb < m_bc) bb = m_bc;
+      if (mf[k+2] > bb && (tl < bb - margin || mf[k] < bb - margin)) begin
+        m_dec  = 1'b1;
+        m_kd   = k;
+        m_bd   = bb;
+        m_late = bb > m_bc;
+        m_carries++;
+        $display("[%0t] model: carry decided at cycle %0d for the boundary %0d s %0d ns, late %0d",
+                 $time, k, bb / NSEC, bb % NSEC, m_late);
+      end
+    end
+
     // Decision in the first cycle of the window
     if (m_pend && !m_dec && k >= m_ready_from) begin
       longint thr;
@@ -1358,6 +1454,7 @@ module tb_gate_unit;
         if (mf[k] + (CYC - pf) >= m_ctime) begin
           m_dec  = 1'b1;
           m_kd   = k;
+          m_bd   = mf[k] + (CYC - pf);
           m_late = (mf[k] + (CYC - pf)) > m_bc;
           $display("[%0t] model: decided at cycle %0d, late %0d", $time, k, m_late);
         end
@@ -1365,6 +1462,9 @@ module tb_gate_unit;
     end
     swap_k = m_dec && k > m_kd && bnd;
     win = m_dec && !swap_k;
+
+    // The lead and the cap apply only in the hypercycle that ends at the decided boundary
+    in_d = win && mf[k] - posof(mf[k], b) + CYC == m_bd;
 
     // Gate outputs per port
     for (int p = 0; p < PORTS; p++) begin
@@ -1389,10 +1489,10 @@ module tb_gate_unit;
         co_exp[p] = sat16(close_of(m_new, p, j, xabs, b, tk, ~nmask));
       end else if (!m_act) begin
         g_exp[p]  = cfg.port_cfg[p].dflt;
-        h_exp[p]  = win && new_hold(m_new, p, px);
-        cs_exp[p] = win ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+        h_exp[p]  = in_d && new_hold(m_new, p, px);
+        cs_exp[p] = in_d ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
                         : 64'shFFFF;
-        co_exp[p] = win ? sat16((CYC - pk) + other_ext) : 64'shFFFF;
+        co_exp[p] = in_d ? sat16((CYC - pk) + other_ext) : 64'shFFFF;
       end else begin
         int j;
         longint cs;
@@ -1401,7 +1501,7 @@ module tb_gate_unit;
         g_exp[p] = lists[m_cur][p][j].gate;
         h_exp[p] = lists[m_cur][p][j].hold
             || (lists[m_cur][p][j].rise && longint'(lists[m_cur][p][j].rise_ns) <= px)
-            || (win && new_hold(m_new, p, px));
+            || (in_d && new_hold(m_new, p, px));
         if (longint'(lists[m_cur][p][j].start_ns) >= pk && px >= pk && !skip[k]) begin
           edge_at[int'(longint'(lists[m_cur][p][j].start_ns)-pk)%8]++;
         end
@@ -1411,11 +1511,11 @@ module tb_gate_unit;
         end
         cs = close_of(m_cur, p, j, xabs, b, tk, smask);
         co = close_of(m_cur, p, j, xabs, b, tk, ~smask);
-        if (win && cs > 0 && cs > (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+        if (in_d && cs > 0 && cs > (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
         begin
           cs = (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0);
         end
-        if (win && co > 0 && co > (CYC - pk) + other_ext) begin
+        if (in_d && co > 0 && co > (CYC - pk) + other_ext) begin
           co = (CYC - pk) + other_ext;
         end
         cs_exp[p] = sat16(cs);
@@ -1430,7 +1530,7 @@ module tb_gate_unit;
       if (close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) bad_gate = 1'b1;
     end
     // Hold never below the new list's own hold in its lead before the switch
-    if (win && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
+    if (in_d && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
       for (int p = 0; p < PORTS; p++) begin
         int j;
         bit asks;
@@ -1491,6 +1591,11 @@ module tb_gate_unit;
           mismatch(k, $sformatf("close_other[%0d]", p), close_other[p], co_exp[p]);
       end
     end
+    if (strict_switch && skip_stat[k] && k >= 80) begin
+      if (decided !== win) mismatch(k, "decided in a resync", decided, win);
+      if (swap !== swap_k) mismatch(k, "swap in a resync", swap, swap_k);
+      if (late !== (swap_k && m_late)) mismatch(k, "late in a resync", late, swap_k && m_late);
+    end
     if (!skip_stat[k]) begin
       if (decided !== win) mismatch(k, "decided", decided, win);
       if (swap !== swap_k) mismatch(k, "swap", swap, swap_k);
@@ -1537,6 +1642,8 @@ module tb_gate_unit;
       m_pend = 1'b0;
       m_swaps++;
       model_swap_cycle = k;
+      if (swap !== 1'b1) $display("[%0t] cycle %0d: no switch in the cycle that holds the boundary",
+                                  $time, k);
       if (ho_exp[k] && ho_exp[m_kd]) holdover_switch_seen = 1'b1;
       if (m_late) m_lates++;
       $display("[%0t] model: swap at cycle %0d", $time, k);
@@ -1558,6 +1665,7 @@ module tb_gate_unit;
     m_act = 0;
     m_swaps = 0;
     m_lates = 0;
+    m_carries = 0;
     m_new = 1;
     m_cur = 0;
     for (int p = 0; p < PORTS; p++) m_sched[p] = '0;
@@ -1742,6 +1850,14 @@ module tb_gate_unit;
     if (test == "holdover_switch" && (m_swaps != 2 || !holdover_switch_seen)) begin
       $display("holdover_switch expects the second switch in holdover");
       errors++;
+    end
+    if (test == "carry_after_step" || test == "carry_after_wrap") begin
+      $display("carries in the model: %0d of %0d steps past a boundary", m_carries,
+               carries_expected);
+      if (m_carries != carries_expected || m_swaps != carries_expected) begin
+        $display("%s expects a carry and a switch for every step past the boundary", test);
+        errors++;
+      end
     end
     if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
       $display("change_range expects 7 switches of which 4 late in the model");
