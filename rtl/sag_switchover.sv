@@ -29,6 +29,7 @@ module sag_switchover
     input  logic             i_resync,
     input  logic             i_lookup,
     input  logic             i_jump_next,
+    input  ptp_t             i_probe_early,
     input  ptp_t             i_probe_time,
     input  logic             i_probe_valid,
     output logic             o_reseek,
@@ -54,9 +55,8 @@ module sag_switchover
 
   localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
   localparam logic [29:0] CYCLE30 = 30'd8_000_000;
+  localparam logic [29:0] CYCLE2_30 = 30'd16_000_000;
   localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
-  // Steady cycles of the hypercycle start before a step may decide
-  localparam logic [3:0] SETTLE_CYCLES = 4'd9;
   // Arm count from which A and the compares of D hold values of this commit
   localparam int unsigned FRAME_CYCLES = 24;
 
@@ -69,6 +69,7 @@ module sag_switchover
   logic [     47:0]      csec_r;
   logic [     29:0]      cns_r;
   logic [POS_W-1:0]      thr_r;
+  logic [     23:0]      thr_next_r;
   logic [     15:0]      early_r;
   logic [     15:0]      late_cfg_r;
   logic [PORTS-1:0][7:0] sched_r;
@@ -78,6 +79,7 @@ module sag_switchover
       csec_r     <= i_change_time.sec;
       cns_r      <= i_change_time.ns;
       thr_r      <= 23'(CYCLE30) - i_margin;
+      thr_next_r <= 24'(CYCLE2_30) - {1'b0, i_margin};
       early_r    <= i_early;
       late_cfg_r <= i_late;
       sched_r    <= i_sched;
@@ -215,49 +217,20 @@ module sag_switchover
     end
   end
 
-  // Track how long the hypercycle start has been steady
-  //
   // Keep the last compare with D made on a steady start, because the boundary swap falls in the
-  // cycles after a wrap, while the start is being updated. D stays at A across a wrap from a
-  // start before A, because A lies on a boundary, so pinned_r keeps B_D usable while the start
-  // settles after such a wrap. Only a snap can move D elsewhere, and the tracked position
-  // comes back two cycles after it.
-  logic [3:0] settle_r;
-  logic       settled;
-  logic       past_d_r;
-  logic       pinned_r;
-  logic       track_prev_r;
-  logic       bd_known;
-  logic       land;
+  // cycles after a wrap, while the start is being updated
+  logic past_d_r;
+  logic land;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_r     <= '0;
-      past_d_r     <= 1'b0;
-      pinned_r     <= 1'b0;
-      track_prev_r <= 1'b0;
-    end else begin
-      if (!i_cycle_start_ok) begin
-        settle_r <= '0;
-      end else if (settle_r != SETTLE_CYCLES) begin
-        settle_r <= settle_r + 4'd1;
-      end
-      if (compare_ok_r[1] && i_cycle_start_ok) begin
-        past_d_r <= reached_d_r;
-      end else if (land) begin
-        past_d_r <= 1'b1;
-      end
-      track_prev_r <= i_next_track;
-      if (i_next_track && !track_prev_r) begin
-        pinned_r <= 1'b0;
-      end else if (settled && compare_ok_r[1] && i_cycle_start_ok) begin
-        pinned_r <= !reached_a_r;
-      end
+      past_d_r <= 1'b0;
+    end else if (compare_ok_r[1] && i_cycle_start_ok) begin
+      past_d_r <= reached_d_r;
+    end else if (land) begin
+      past_d_r <= 1'b1;
     end
   end
-
-  assign settled  = settle_r == SETTLE_CYCLES;
-  assign bd_known = settled || pinned_r;
 
   // Follow D until the decision, then freeze it
   //
@@ -281,9 +254,28 @@ module sag_switchover
     end
   end
 
-  // Add one hypercycle to D, and the decision point to D for E_D = B_D - margin, in two stages
+  // Add one and two hypercycles to D for B_D and B_D + 8 ms, and the decision point to both for
+  // E_D = B_D - margin and E_D + 8 ms, in two stages
   logic [30:0] dpoint_sum_r;
   ptp_t        dpoint_r;
+  logic [30:0] dpoint_next_sum_r;
+  ptp_t        dpoint_next_r;
+  logic [30:0] boundary_next_sum_r;
+  ptp_t        boundary_next_r;
+
+  function automatic ptp_t carry_sum(input logic [30:0] sum, input logic [23:0] low,
+                                     input logic [24:0] low_inc, input logic [23:0] high,
+                                     input logic [23:0] high_inc);
+    logic [30:0] less;
+    logic        carry;
+    ptp_t        result;
+    less = sum - {1'b0, NS_SEC};
+    carry = !less[30];
+    result.ns = carry ? less[29:0] : sum[29:0];
+    result.sec[23:0] = carry ? low_inc[23:0] : low;
+    result.sec[47:24] = (carry && low_inc[24]) ? high_inc : high;
+    return result;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     logic [30:0] boundary_less;
@@ -292,6 +284,8 @@ module sag_switchover
     logic        dpoint_carry;
     boundary_sum_r      <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
     dpoint_sum_r        <= {1'b0, start_d_r.ns} + {8'd0, thr_r};
+    dpoint_next_sum_r   <= {1'b0, start_d_r.ns} + {7'd0, thr_next_r};
+    boundary_next_sum_r <= {1'b0, start_d_r.ns} + {1'b0, CYCLE2_30};
     boundary_low_r      <= start_d_r.sec[23:0];
     boundary_low_inc_r  <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
     boundary_high_r     <= start_d_r.sec[47:24];
@@ -308,20 +302,41 @@ module sag_switchover
     dpoint_r.sec[23:0] <= dpoint_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
     dpoint_r.sec[47:24] <= (dpoint_carry && boundary_low_inc_r[24]) ?
         boundary_high_inc_r : boundary_high_r;
+    dpoint_next_r <= carry_sum(
+        dpoint_next_sum_r, boundary_low_r, boundary_low_inc_r, boundary_high_r, boundary_high_inc_r
+    );
+    boundary_next_r <= carry_sum(
+        boundary_next_sum_r,
+        boundary_low_r,
+        boundary_low_inc_r,
+        boundary_high_r,
+        boundary_high_inc_r
+    );
   end
 
-  // Compare every valid time sample with B_D and E_D
+  // Compare every valid time sample with D, E_D and B_D, and with E_D + 8 ms and B_D + 8 ms
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
+  // The compare with D takes the sample two cycles earlier, so that it meets the D from which
+  // E_D and B_D are formed for that sample.
+  time_compare_t       compare_start_r;
+  logic          [1:0] at_start_r;
   time_compare_t       compare_sample_r;
   time_compare_t       compare_dpoint_r;
+  time_compare_t       compare_bound_r;
+  time_compare_t       compare_sample_next_r;
+  time_compare_t       compare_dpoint_next_r;
   logic                probe_ok_r;
   logic          [1:0] probe_ok_dly_r;
   logic                due_next_r;
   logic                due_r;
   logic                in_margin_next_r;
-  logic                before_next_r;
-  logic                before_last_r;
+  logic          [2:0] in_d_r;
+  logic          [2:0] in_next_r;
+  logic          [1:0] place_r;
+  logic          [1:0] place_next_r;
+  logic                due_after_r;
+  logic          [3:0] d_late_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,42 +345,68 @@ module sag_switchover
       due_next_r       <= 1'b0;
       due_r            <= 1'b0;
       in_margin_next_r <= 1'b0;
-      before_next_r    <= 1'b0;
-      before_last_r    <= 1'b0;
+      at_start_r       <= '0;
+      in_d_r           <= '0;
+      in_next_r        <= '0;
+      place_r          <= '0;
+      place_next_r     <= '0;
+      due_after_r      <= 1'b0;
     end else begin
-      probe_ok_r       <= i_probe_valid;
-      probe_ok_dly_r   <= {probe_ok_dly_r[0], probe_ok_r};
-      due_next_r       <= probe_ok_r && combine_parts(compare_sample_r);
-      due_r            <= due_next_r;
+      probe_ok_r <= i_probe_valid;
+      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
+      due_next_r <= probe_ok_r && combine_parts(compare_sample_r);
+      due_r <= due_next_r;
       in_margin_next_r <= probe_ok_r && combine_parts(compare_dpoint_r);
-      before_next_r    <= probe_ok_r && !combine_parts(compare_dpoint_r);
-      before_last_r    <= before_next_r;
+      at_start_r <= {at_start_r[0], combine_parts(compare_start_r)};
+
+      // Place the sample in the hypercycle that starts at D, or at B_D
+      in_d_r <= {in_d_r[1:0], probe_ok_r && at_start_r[1]};
+      in_next_r <= {in_next_r[1:0], probe_ok_r && combine_parts(compare_bound_r)};
+      place_r <= {
+        place_r[0],
+        probe_ok_r && (at_start_r[1] || !d_late_r[2]) && !combine_parts(compare_dpoint_r)
+      };
+      place_next_r <= {
+        place_next_r[0],
+        probe_ok_r && combine_parts(compare_bound_r) && !combine_parts(compare_dpoint_next_r)
+      };
+      due_after_r <= probe_ok_r && combine_parts(compare_sample_next_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
-    compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
+    compare_start_r       <= compare_parts(i_probe_early, start_d_r, 1'b0, 1'b0);
+    compare_sample_r      <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
+    compare_dpoint_r      <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
+    compare_bound_r       <= compare_parts(i_probe_time, boundary_r, 1'b0, 1'b0);
+    compare_sample_next_r <= compare_parts(i_probe_time, boundary_next_r, 1'b1, 1'b0);
+    compare_dpoint_next_r <= compare_parts(i_probe_time, dpoint_next_r, 1'b0, 1'b0);
   end
 
-  // Keep the two compares of consecutive samples with E_D usable together
+  // Keep the compares of consecutive samples usable together
   //
-  // Any D at or after A on a boundary is the right one for a time in its hypercycle, so two
-  // consecutive samples that pass E_D and not B_D cross the decision point of the switch,
-  // also after a step and before the resynchronization has recomputed the start. They need
-  // the same D, which dpoint_same_r checks, and a D computed for this commit (frame_ok_r).
-  // The late flag of that D comes with it, as D at or after B, which is D other than A.
+  // D lies on a boundary at or after A, but after a step or a wrap it can belong to another
+  // hypercycle than the sample. A sample s before E_D is in the hypercycle that ends at the
+  // pending boundary B_D when s is at or after D, or when D is A, because then no boundary at
+  // or after C lies between s and B_D. A sample from B_D up to E_D + 8 ms is likewise in the
+  // hypercycle that ends at B_D + 8 ms. The samples of a pair need the same D, which
+  // dpoint_same_r checks, or a D that moved on to B_D between them (d_step_r), and a D computed
+  // for this commit (frame_ok_r). The late flag comes with that D, as D other than A, and is
+  // always set for B_D + 8 ms. Loads of D lie at least six cycles apart, so a D that moved
+  // between the samples of a pair was steady before them.
   ptp_t       dpoint_prev_r;
   logic       dpoint_same_r;
   logic       dpoint_same_dly_r;
-  logic [3:0] d_late_r;
   logic       frame_ok_r;
+  logic [4:0] frame_dly_r;
+  logic [3:0] d_step_r;
 
   always_ff @(posedge i_clk) begin
     dpoint_prev_r     <= dpoint_r;
     dpoint_same_r     <= dpoint_r == dpoint_prev_r;
     dpoint_same_dly_r <= dpoint_same_r;
     d_late_r          <= {d_late_r[2:0], start_d_r != time_a};
+    d_step_r          <= {d_step_r[2:0], start_d_r == boundary_r};
   end
 
   // Decide and swap for the next output cycle
@@ -374,7 +415,10 @@ module sag_switchover
   logic [POS_W-1:0] last_pos_r;
   logic             decide;
   logic             jump_ok;
+  logic             carry_d;
+  logic             carry_next;
   logic             carry;
+  logic             carry_lead;
   logic             crossing;
   logic             cross_r;
   logic             cross_late_r;
@@ -394,18 +438,23 @@ module sag_switchover
   assign decide     = armed_r && !dec_r && !cancel && in_window && !missed_r && !i_next_bnd
       && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
 
-  // A forward step from before the decision point that lands past B_D decides in the cycle
-  // before the last one ahead of the step, so that the swap can follow in that last cycle. The
-  // sample before the step must lie before E_D, compared with the same D, and D must be known
-  // for it, also while the start is updated after a wrap from before A.
-  assign jump_ok = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && bd_known
-      && before_last_r && dpoint_same_dly_r;
-  assign carry = jump_ok && due_next_r;
+  // A forward step from before the decision point that lands past the boundary decides in the
+  // cycle before the last one ahead of the step, so that the swap can follow in that last cycle.
+  // The sample before the step must lie before E_D in the hypercycle of D, or before E_D + 8 ms
+  // in the one after it, and the sample after the step past B_D or B_D + 8 ms. The outputs of
+  // the decision cycle take the lead and the cap only where its sample is in that hypercycle.
+  assign jump_ok = armed_r && !dec_r && !cancel && i_jump_next && frame_dly_r[4];
+  assign carry_d = jump_ok && dpoint_same_dly_r && place_r[1] && due_next_r;
+  assign carry_next = jump_ok && place_next_r[1]
+      && (dpoint_same_dly_r ? due_after_r : d_step_r[3] && due_next_r);
+  assign carry = carry_d || carry_next;
+  assign carry_lead = ((carry_d && in_d_r[2]) || (carry_next && in_next_r[2])) && !i_next_bnd;
 
   // Time samples that cross E_D decide in the output cycle of the sample at E_D, or in the one
   // before it where that one already holds B_D. This takes a step that lands in the window,
-  // and a crossing inside a resynchronization, in their exact cycle.
-  assign crossing = frame_ok_r && dpoint_same_dly_r && in_margin_next_r && before_last_r
+  // and a crossing inside a resynchronization, in their exact cycle. The sample before the
+  // crossing must lie in the hypercycle of D, or else the step may have passed a boundary.
+  assign crossing = frame_dly_r[4] && dpoint_same_dly_r && in_margin_next_r && place_r[1]
       && !due_next_r;
   assign land_bnd = cross_r && due_next_r;
   assign land = armed_r && !dec_r && !cancel && (land_bnd || cross_next_r);
@@ -435,6 +484,7 @@ module sag_switchover
       cross_r      <= 1'b0;
       cross_next_r <= 1'b0;
       frame_ok_r   <= 1'b0;
+      frame_dly_r  <= '0;
       o_reseek     <= 1'b0;
     end else begin
       o_reseek <= swap && !bnd_swap && (i_lookup || !i_resync);
@@ -455,8 +505,14 @@ module sag_switchover
       if (swap) begin
         dec_r <= 1'b0;
       end else if (dec_any) begin
-        dec_r  <= 1'b1;
-        late_r <= (decide || carry) ? reached_b_r : cross_late_r;
+        dec_r <= 1'b1;
+        if (decide) begin
+          late_r <= reached_b_r;
+        end else if (carry) begin
+          late_r <= carry_next || d_late_r[3];
+        end else begin
+          late_r <= cross_late_r;
+        end
       end
 
       // Follow the window of the tracked position
@@ -483,12 +539,15 @@ module sag_switchover
       if (crossing) begin
         cross_late_r <= d_late_r[3];
       end
+
+      // Wait until the compares of both samples of a pair use a D of this commit
       if (i_sw_ready) begin
         frame_ok_r <= 1'b0;
-      end else if (pend_r && (arm_cnt_r >= CNT_W'(FRAME_CYCLES)) && bd_known && compare_ok_r[1]
+      end else if (pend_r && (arm_cnt_r >= CNT_W'(FRAME_CYCLES)) && compare_ok_r[1]
           && i_cycle_start_ok) begin
         frame_ok_r <= 1'b1;
       end
+      frame_dly_r <= i_sw_ready ? '0 : {frame_dly_r[3:0], frame_ok_r};
     end
   end
 
@@ -507,7 +566,7 @@ module sag_switchover
 
   // Apply the lead and the cap only in the hypercycle that ends at B_D, because after a large
   // backward step the current hypercycle ends earlier
-  assign o_next_decided = dec_any || (dec_r && !swap && past_d_r);
+  assign o_next_decided = decide || carry_lead || land || (dec_r && !swap && past_d_r);
   assign o_next_swap    = swap;
 
   // A swap away from the boundary leaves the outputs to the lookup
