@@ -261,6 +261,7 @@ module tb_top #(
     if (!found) step_output_dispatch(test_name, found);
     if (!found) switch_resync_dispatch(test_name, found);
     if (!found) late_hold_dispatch(test_name, found);
+    if (!found) late_hold_random_dispatch(test_name, found);
     if (!found) switch_step_pair_dispatch(test_name, found);
     if (!found) switch_step_random_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));

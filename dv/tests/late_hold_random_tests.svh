@@ -757,7 +757,7 @@
     expect_no_overrun("late hold");
   endtask
 
-  task automatic late_hold_dispatch(string name, output bit found);
+  task automatic late_hold_random_dispatch(string name, output bit found);
     found = 1;
     case (name)
       "late_hold_random": test_late_hold_random();
