@@ -19,11 +19,11 @@
   localparam longint LATE_RESYNC_CYCLES = 80;
 
   typedef enum int unsigned {
-    LATE_FORWARD_STEP,
-    LATE_BACKWARD_STEP,
-    LATE_VALID_RISE,
-    LATE_BASE_WRITE
-  } late_cause_e;
+    RANDOM_FORWARD_STEP,
+    RANDOM_BACKWARD_STEP,
+    RANDOM_VALID_RISE,
+    RANDOM_BASE_WRITE
+  } random_cause_e;
 
   // Windows of the schedule and of the current round. A window that starts where another one
   // ends holds that one's index in abuts, any other -1.
@@ -82,11 +82,11 @@
     return value;
   endfunction
 
-  function automatic string late_cause_text(late_cause_e cause);
+  function automatic string late_cause_text(random_cause_e cause);
     case (cause)
-      LATE_FORWARD_STEP: return "forward step";
-      LATE_BACKWARD_STEP: return "backward step";
-      LATE_VALID_RISE: return "rise of i_ptp_valid";
+      RANDOM_FORWARD_STEP: return "forward step";
+      RANDOM_BACKWARD_STEP: return "backward step";
+      RANDOM_VALID_RISE: return "rise of i_ptp_valid";
       default: return "BASE_NS write";
     endcase
   endfunction
@@ -496,7 +496,7 @@
   task automatic late_round(int unsigned round, bit directed, int unsigned hold_advance);
     string name = $sformatf("round %0d", round);
     int unsigned site;
-    late_cause_e cause;
+    random_cause_e cause;
     int unsigned distance;
     bit forward;
     int unsigned low_cycles = 0;
@@ -523,7 +523,7 @@
 
     // Draw the round
     site = late_draw({name, " site"}, 0, 0, LATE_SITES - 1, directed);
-    cause = late_cause_e'(late_draw({name, " cause (0 forward step, 1 backward step, 2 valid rise, 3 BASE_NS write)"},
+    cause = random_cause_e'(late_draw({name, " cause (0 forward step, 1 backward step, 2 valid rise, 3 BASE_NS write)"},
                                     0, 0, 3, directed));
     if (!directed && late_draw({name, " landing near the end of the lead (0 is yes)"}, 1, 0, 3, 0) == 0)
       distance = late_draw({name, " landing ns before the window"}, 0, hold_advance,
@@ -531,8 +531,8 @@
     else
       distance = late_draw({name, " landing ns before the window"}, 100, 0, hold_advance + 500,
                            directed);
-    forward = cause == LATE_FORWARD_STEP;
-    if (cause == LATE_VALID_RISE) begin
+    forward = cause == RANDOM_FORWARD_STEP;
+    if (cause == RANDOM_VALID_RISE) begin
       forward = late_draw({name, " valid time returns ahead (1 is yes)"}, 1, 0, 1, 0) == 1;
       low_cycles = late_draw({name, " cycles without valid time"}, 0, 16, 600, 0);
     end
@@ -556,7 +556,7 @@
         busy_class[q] = late_draw({port_name, " busy preemptable class"}, 1, 1, 5, 0);
       end
     end
-    if (cause == LATE_VALID_RISE && longint'(low_cycles) + 40 > lead) lead = low_cycles + 40;
+    if (cause == RANDOM_VALID_RISE && longint'(low_cycles) + 40 > lead) lead = low_cycles + 40;
 
     // Take the counts and start the busy classes
     for (int q = 0; q < 2; q++) begin
@@ -575,7 +575,7 @@
     before_zs = u_ptp.time_at(k_land);
     before_ns = u_ptp.whole_ns(before_zs);
     base = longint'(model.cfg.base_ns);
-    if (cause == LATE_BASE_WRITE) begin
+    if (cause == RANDOM_BASE_WRITE) begin
       base = longint'((before_ns % CYCLE_NS + CYCLE_NS - landing_pos) % CYCLE_NS);
       land_ns = before_ns;
       land_zs = before_zs;
@@ -587,7 +587,7 @@
         while (land_ns + LATE_JUMP_NS > before_ns) land_ns -= CYCLE_NS;
       end
       land_zs = land_ns * ZS_PER_NS_W;
-      if (cause == LATE_VALID_RISE) begin
+      if (cause == RANDOM_VALID_RISE) begin
         u_ptp.add_segment(k_land - low_cycles, u_ptp.time_at(k_land - low_cycles), 0);
         u_ptp.add_segment(k_land, land_zs, 1);
       end else begin
@@ -599,7 +599,7 @@
                                                                late_position(land_ns, base)));
     note($sformatf("%s: %s in output cycle %0d (input cycle c = %0d) to position %0d, %0d ns before the window of site %0d at %0d, %s",
                    name, late_cause_text(cause), k_land, k_land - TIME_LEAD, landing_pos, distance,
-                   site, window_pos, cause == LATE_BASE_WRITE ? $sformatf("BASE_NS %0d", base)
+                   site, window_pos, cause == RANDOM_BASE_WRITE ? $sformatf("BASE_NS %0d", base)
                    : $sformatf("time moved by %0d ns", late_ns_between(land_zs, before_zs))));
     for (int q = 0; q < 2; q++)
       case (mode[q])
@@ -645,7 +645,7 @@
     end
 
     // Write BASE_NS with its setup phase in the cycle before the landing
-    if (cause == LATE_BASE_WRITE) begin
+    if (cause == RANDOM_BASE_WRITE) begin
       while (u_ptp.cycle < k_land - 2) @(negedge clk);
       bench_write(A_BASE_NS, 32'(base));
       check(base_write_setup == k_land - 1,
