@@ -438,6 +438,81 @@ module tb_tx_sel;
     flush();
   endtask
 
+  // Open a window of scheduled class 7 behind a busy preemptable channel, with hold raised
+  // lead cycles before it, and give the window cycle whose decision popped the head, or -1
+  task automatic run_late_window(int unsigned lead, int unsigned len, int unsigned window_ns,
+                                 output int popped_at);
+    idle_inputs();
+    hold_advance = 16'd1280;
+    express      = 8'h80;
+    sched        = 8'h80;
+    close_sched  = 16'd0;
+    close_other  = 16'd0;
+    q_len[7]     = 11'(len);
+    q_valid      = 8'h80;
+    mm_pre_busy  = 1'b1;
+    step(4);
+
+    // Raise hold ahead of the window
+    hold = 1'b1;
+    step(lead);
+
+    // Count down the time until close while the gate is open
+    popped_at = -1;
+    for (int w = 0; 2 * w < window_ns; w++) begin
+      gate = 8'h80;
+      close_sched = 16'(window_ns - 2 * w);
+      step(1);
+      #1;
+      if (q_pop != '0) begin
+        if (popped_at < 0) popped_at = w;
+        q_valid = '0;
+      end
+    end
+    gate = '0;
+    close_sched = '0;
+    hold = 1'b0;
+    mm_pre_busy = 1'b0;
+    flush();
+  endtask
+
+  task automatic test_late_hold();
+    int unsigned len = 138;
+    int          wire_ns = 8 * (len + 20);
+    int          window_ns = 1280;
+    int unsigned leads[4] = '{0, 3, 20, 700};
+    $display("late_hold: a scheduled class is exempt from the remainder allowance only after a full hold lead");
+    foreach (leads[i]) begin
+      int popped_at;
+      int wanted;
+      int close_at_first_bit;
+      int needed;
+      bit exempt;
+
+      // Find the first window cycle in which the head ends by the close, with the remainder
+      // allowed for until hold has been high for HOLD_ADVANCE at 1.875 ns a cycle
+      wanted = -1;
+      for (int w = 0; 2 * w < window_ns; w++) begin
+        close_at_first_bit = window_ns - 2 * w - 2 * 2;
+        exempt = 15 * (leads[i] + w + 1) >= 8 * 1280;
+        needed = wire_ns + (exempt ? 0 : 1280);
+        if (needed <= close_at_first_bit) begin
+          wanted = w;
+          break;
+        end
+      end
+
+      run_late_window(leads[i], len, window_ns, popped_at);
+      $display("late_hold: hold %0d cycles ahead, popped in window cycle %0d, wanted %0d", leads[i],
+               popped_at, wanted);
+      if (popped_at != wanted) begin
+        errors++;
+        $error("late_hold: hold %0d cycles ahead of the window, pop in window cycle %0d, wanted %0d",
+               leads[i], popped_at, wanted);
+      end
+    end
+  endtask
+
   task automatic test_random(int unsigned n);
     $display("random: %0d cycles against the model", n);
     idle_inputs();
@@ -497,6 +572,7 @@ module tb_tx_sel;
       "overrun":        test_overrun();
       "priority":       test_priority();
       "remainder":      test_remainder();
+      "late_hold":      test_late_hold();
       "random":         test_random(50_000);
       default: begin
         $display("RESULT FAIL unknown test %s", test);
