@@ -47,6 +47,32 @@ module sag_tx_sel
     end
   end
 
+  // Time hold has been high, in eighths of a ns. Count clock cycles at 1.875 ns rather than
+  // PTP time, because a time step moves nothing on the wire. The count stops once its top bit
+  // is set, above any threshold.
+  localparam int unsigned CYCLE_EIGHTHS = 15;
+
+  logic [19:0] held_r;
+  logic [18:0] held_need_r;
+  logic        held_long;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r      <= '0;
+      held_need_r <= '0;
+    end else begin
+      if (!i_hold) begin
+        held_r <= '0;
+      end else if (!held_r[19]) begin
+        held_r <= held_r + 20'(CYCLE_EIGHTHS);
+      end
+      held_need_r <= (i_hold_advance > 16'd1) ? {i_hold_advance, 3'b000} - 19'(CYCLE_EIGHTHS) : '0;
+    end
+  end
+
+  // The count leaves out the decision cycle itself, so the threshold is one cycle short
+  assign held_long = held_r >= {1'b0, held_need_r};
+
   // Carry the time until close into the cycle of the pop. The cycle timer gives the length of
   // the output cycle after next, so one register aligns it with the current cycle.
   logic [ 7:0] inc_r;
@@ -99,9 +125,9 @@ module sag_tx_sel
   end
 
   // A preemptable frame in progress can send its remainder ahead of an express frame. Hold
-  // stops that for the scheduled classes, because it rises HOLD_ADVANCE ahead of their window.
+  // stops that for the scheduled classes once it has been high for HOLD_ADVANCE.
   assign pre_on_wire = i_mm_pre_busy || (pop_r != '0 && !express_r) || pre_started_r;
-  assign remainder = {8{pre_on_wire}} & ~({8{i_hold}} & i_sched);
+  assign remainder = {8{pre_on_wire}} & ~({8{i_hold && held_long}} & i_sched);
 
   // A class popped in this or the previous cycle still shows its old head. Each channel waits
   // two cycles after its own pop, because the MAC merge sublayer may raise busy only then.

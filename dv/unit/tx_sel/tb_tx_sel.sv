@@ -64,6 +64,8 @@ module tb_tx_sel;
   int unsigned       n_fit_refused;
   int unsigned       n_stale_refused;
   int unsigned       n_wait_refused;
+  int unsigned       n_hold_exempt;
+  int unsigned       n_hold_short;
   bit          [7:0] m_head_valid;
   int unsigned       m_head_wire[8];
   int unsigned       m_inc;
@@ -76,6 +78,7 @@ module tb_tx_sel;
   bit                m_reported;
   logic        [2:0] m_class;
   bit                m_overrun_due;
+  int unsigned       m_hold_cycles;
 
   // Time until close at the first bit, which leaves at the end of the cycle of the pop
   function automatic int unsigned close_at_pop(int c);
@@ -83,11 +86,16 @@ module tb_tx_sel;
     return (close > m_inc + int'(next_inc)) ? close - m_inc - int'(next_inc) : 0;
   endfunction
 
+  // A scheduled class is exempt once hold has been high for HOLD_ADVANCE, this cycle included,
+  // counted at 1.875 ns a cycle
+  function automatic bit hold_exempt(int c);
+    return sched[c] && hold && 15 * (longint'(m_hold_cycles) + 1) >= 8 * longint'(hold_advance);
+  endfunction
+
   // Wire time plus the allowance for a preemptable remainder ahead of the frame
   function automatic int unsigned wire_needed(int c);
     bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
-    bit exempt = sched[c] && hold;
-    return m_head_wire[c] + ((pre_in_progress && !exempt) ? int'(hold_advance) : 0);
+    return m_head_wire[c] + ((pre_in_progress && !hold_exempt(c)) ? int'(hold_advance) : 0);
   endfunction
 
   // Selection decided in this cycle for the next one
@@ -131,6 +139,7 @@ module tb_tx_sel;
       m_reported    <= 0;
       m_class       <= 0;
       m_overrun_due <= 0;
+      m_hold_cycles <= 0;
     end else begin
       cycles++;
       if (q_pop !== m_pop || (m_pop != 0 && tx_express !== m_exp) || (m_pop == 0 && tx_express)) begin
@@ -155,7 +164,13 @@ module tb_tx_sel;
         if (m_head_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp && !m_exp_prev) begin
           if (m_pop[c] || m_popped[c]) n_stale_refused++;
           else if (m_head_wire[c] > close_at_pop(c)) n_fit_refused++;
-          else if (wire_needed(c) > close_at_pop(c)) n_wait_refused++;
+          else if (wire_needed(c) > close_at_pop(c)) begin
+            n_wait_refused++;
+            if (sched[c] && hold) n_hold_short++;
+          end else if (hold_exempt(c) && m_head_wire[c] + int'(hold_advance) > close_at_pop(c)
+                       && (mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev)) begin
+            n_hold_exempt++;
+          end
         end
       end
 
@@ -172,6 +187,7 @@ module tb_tx_sel;
       end
       m_exp_prev <= m_exp;
       m_pre_prev <= m_pop != 0 && !m_exp;
+      m_hold_cycles <= hold ? m_hold_cycles + 1 : 0;
       m_popped   <= m_pop;
       m_pop      <= next_pop;
       m_exp      <= next_exp;
@@ -387,6 +403,7 @@ module tb_tx_sel;
   task automatic test_remainder();
     int unsigned wire_ns = 8 * (400 + 20);
     int unsigned need_ns = wire_ns + 1024 + 2 * 2;
+    int unsigned lead_cycles = (8 * 1024 + 14) / 15;
     $display("remainder: express frames allow HOLD_ADVANCE for a preemptable frame in progress");
     idle_inputs();
     express  = 8'hA0;
@@ -422,13 +439,15 @@ module tb_tx_sel;
     expect_pop(8'h20, 1, "express once the start is three cycles old", 1);
     flush();
 
-    // Scheduled class exempt under hold only
+    // Scheduled class exempt only once hold has been high for HOLD_ADVANCE
     mm_pre_busy = 1'b1;
     close_other = 16'd0;
     close_sched = 16'(need_ns - 1);
     hold = 1'b1;
     q_valid = 8'h80;
-    expect_pop(8'h80, 1, "scheduled class under hold needs no allowance");
+    expect_pop(8'h00, 0, "scheduled class under a new hold needs the allowance");
+    expect_pop(8'h00, 0, "scheduled class one cycle short of the hold lead", lead_cycles - 3);
+    expect_pop(8'h80, 1, "scheduled class after the hold lead needs no allowance", 1);
     flush();
     hold = 1'b0;
     q_valid = 8'h80;
@@ -439,11 +458,12 @@ module tb_tx_sel;
   endtask
 
   // Open a window of scheduled class 7 behind a busy preemptable channel, with hold raised
-  // lead cycles before it, and give the window cycle whose decision popped the head, or -1
-  task automatic run_late_window(int unsigned lead, int unsigned len, int unsigned window_ns,
-                                 output int popped_at);
+  // lead cycles before it, and give the window cycle whose decision popped the head, or -1.
+  // With drop set, hold is low in the cycle before the window.
+  task automatic run_late_window(int unsigned advance, int unsigned lead, bit drop,
+                                 int unsigned len, int unsigned window_ns, output int popped_at);
     idle_inputs();
-    hold_advance = 16'd1280;
+    hold_advance = 16'(advance);
     express      = 8'h80;
     sched        = 8'h80;
     close_sched  = 16'd0;
@@ -456,6 +476,11 @@ module tb_tx_sel;
     // Raise hold ahead of the window
     hold = 1'b1;
     step(lead);
+    if (drop) begin
+      hold = 1'b0;
+      step(1);
+      hold = 1'b1;
+    end
 
     // Count down the time until close while the gate is open
     popped_at = -1;
@@ -480,47 +505,65 @@ module tb_tx_sel;
     int unsigned len = 138;
     int          wire_ns = 8 * (len + 20);
     int          window_ns = 1280;
-    int unsigned leads[4] = '{0, 3, 20, 700};
+    int unsigned advances[2] = '{1280, 1275};
     $display("late_hold: a scheduled class is exempt from the remainder allowance only after a full hold lead");
-    foreach (leads[i]) begin
-      int popped_at;
-      int wanted;
-      int close_at_first_bit;
-      int needed;
-      bit exempt;
+    foreach (advances[a]) begin
+      int unsigned advance = advances[a];
+      int unsigned full_lead = (8 * advance + 14) / 15 - 1;
+      int unsigned leads[7] = '{0, 3, 20, full_lead - 1, full_lead, full_lead + 20, full_lead + 20};
+      foreach (leads[i]) begin
+        int popped_at;
+        int wanted;
+        int close_at_first_bit;
+        int needed;
+        int held;
+        bit exempt;
+        bit drop = i == 6;
 
-      // Find the first window cycle in which the head ends by the close, with the remainder
-      // allowed for until hold has been high for HOLD_ADVANCE at 1.875 ns a cycle
-      wanted = -1;
-      for (int w = 0; 2 * w < window_ns; w++) begin
-        close_at_first_bit = window_ns - 2 * w - 2 * 2;
-        exempt = 15 * (leads[i] + w + 1) >= 8 * 1280;
-        needed = wire_ns + (exempt ? 0 : 1280);
-        if (needed <= close_at_first_bit) begin
-          wanted = w;
-          break;
+        // Find the first window cycle in which the head ends by the close, with the remainder
+        // allowed for until hold has been high for HOLD_ADVANCE at 1.875 ns a cycle
+        wanted = -1;
+        for (int w = 0; 2 * w < window_ns; w++) begin
+          close_at_first_bit = window_ns - 2 * w - 2 * 2;
+          held = drop ? w + 1 : leads[i] + w + 1;
+          exempt = 15 * held >= 8 * advance;
+          needed = wire_ns + (exempt ? 0 : advance);
+          if (needed <= close_at_first_bit) begin
+            wanted = w;
+            break;
+          end
         end
-      end
 
-      run_late_window(leads[i], len, window_ns, popped_at);
-      $display("late_hold: hold %0d cycles ahead, popped in window cycle %0d, wanted %0d", leads[i],
-               popped_at, wanted);
-      if (popped_at != wanted) begin
-        errors++;
-        $error("late_hold: hold %0d cycles ahead of the window, pop in window cycle %0d, wanted %0d",
-               leads[i], popped_at, wanted);
+        run_late_window(advance, leads[i], drop, len, window_ns, popped_at);
+        $display("late_hold: HOLD_ADVANCE %0d, hold %0d cycles ahead%s, popped in window cycle %0d, wanted %0d",
+                 advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+        if (popped_at != wanted) begin
+          errors++;
+          $error("late_hold: HOLD_ADVANCE %0d, hold %0d cycles ahead%s, pop in window cycle %0d, wanted %0d",
+                 advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+        end
       end
     end
   endtask
 
   task automatic test_random(int unsigned n);
+    int unsigned lead_cycles;
+    int unsigned hold_left = 0;
     $display("random: %0d cycles against the model", n);
     idle_inputs();
     hold_advance = 16'(64 + $urandom % 4000);
+    lead_cycles = (8 * hold_advance + 14) / 15;
     repeat (n) begin
       step(1);
       gate        = 8'($urandom);
-      hold        = ($urandom % 4) == 0;
+
+      // Keep hold high for short runs and for runs around the hold lead
+      if (hold_left == 0) begin
+        hold = !hold;
+        if ($urandom % 2 == 0) hold_left = 1 + $urandom % 4;
+        else hold_left = 1 + $urandom % (2 * lead_cycles);
+      end
+      hold_left--;
       sched       = 8'($urandom);
       express     = sched | 8'($urandom & $urandom);
       close_sched = 16'($urandom % 14000);
@@ -557,6 +600,8 @@ module tb_tx_sel;
     n_fit_refused = 0;
     n_stale_refused = 0;
     n_wait_refused = 0;
+    n_hold_exempt = 0;
+    n_hold_short = 0;
     void'($urandom(seed));
     $display("tb_tx_sel: test %s seed %0d", test, seed);
     idle_inputs();
@@ -581,16 +626,16 @@ module tb_tx_sel;
     endcase
     step(2);
     $display(
-        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by the remainder, %0d by a popped head",
-        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_wait_refused,
-        n_stale_refused);
+        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by the remainder (%0d under a short hold), %0d by a popped head, %0d fit by a full hold lead",
+        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_wait_refused, n_hold_short,
+        n_stale_refused, n_hold_exempt);
     if (errors == 0 && test == "overrun" && n_overruns != 1) begin
       errors++;
       $error("overrun: %0d pulses, wanted 1", n_overruns);
     end
     if (errors == 0 && test == "random" && (n_exp_pops == 0 || n_pre_pops == 0
         || n_overruns == 0 || n_fit_refused == 0 || n_wait_refused == 0
-        || n_stale_refused == 0)) begin
+        || n_stale_refused == 0 || n_hold_short == 0 || n_hold_exempt == 0)) begin
       errors++;
       $error("random: a case was never reached");
     end
