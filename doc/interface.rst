@@ -1245,8 +1245,9 @@ Each port resumes its exact gates, hold and times until close when its own
 lookup ends, at most two cycles before ``o_cur_slot_valid`` rises. A
 window that opens less than ``HOLD_ADVANCE`` after a resynchronization ends
 has a shorter hold lead. While a preemptable frame is in progress, a
-scheduled express frame there starts only where it fits with the remainder
-allowance, until hold has been high for ``HOLD_ADVANCE``. The
+scheduled express frame there waits until hold has been high for
+``HOLD_ADVANCE``, so it starts late within ``START_GUARD`` or is withdrawn by
+the queue manager. The
 resynchronization ends at most 64 cycles after the step appears at the input,
 or 128 cycles when a switch restarts its lookup, so every edge is back in its
 exact cycle within two slots. ``STATUS.synced``
@@ -1335,14 +1336,18 @@ non-preemptable remainder, so the check then needs ``8 * (bytes + 20) +
 HOLD_ADVANCE`` ns instead, with the ``HOLD_ADVANCE`` latched by the last
 ``COMMIT`` write, accepted or not. A preemptable frame is in progress in cycle k - 1 when
 ``i_mm_pre_busy`` is high in it or a preemptable frame was started in cycle
-k - 1 or k - 2. A scheduled class is exempt once ``o_hold`` has been high for
-the same ``HOLD_ADVANCE``, because the MAC merge sublayer has then held the
-preemptable frame. That time is counted in clock cycles at 1.875 ns each.
-With n the number of consecutive cycles up to and including cycle k - 1 in
-which ``o_hold`` is high, the class is exempt when ``n * 1.875 >=
-HOLD_ADVANCE``. A time step adds nothing to the count, and because 1.875 ns
-is just under the clock period, the count never runs ahead of the wire. The
-highest class that passes starts. A preemptable frame starts when its head was
+k - 1 or k - 2. A scheduled class takes no allowance while ``o_hold`` is high
+in cycle k - 1. Instead, while a preemptable frame is in progress, it does not
+start until ``o_hold`` has been high for the same ``HOLD_ADVANCE``, because
+the MAC merge sublayer has then held the preemptable frame. Abutting windows
+of different streams share one time until close, so an allowance would not
+keep a frame that a remainder delays out of the next stream's window, and the
+queue manager's ``START_GUARD`` withdrawal bounds the wait instead. The hold
+time is counted in clock cycles at 1.875 ns each. With n the number of
+consecutive cycles up to and including cycle k - 1 in which ``o_hold`` is
+high, the class can start when ``n * 1.875 >= HOLD_ADVANCE``. A time step
+adds nothing to the count, and because 1.875 ns is just under the clock
+period, the count never runs ahead of the wire. The highest class that passes starts. A preemptable frame starts when its head was
 valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
 preemptable frame was started in the two cycles before cycle k and no express
 frame starts in cycle k, highest class first. A preemptable frame needs no

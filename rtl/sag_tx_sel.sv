@@ -100,6 +100,7 @@ module sag_tx_sel
   logic [7:0] fits;
   logic [7:0] fits_wait;
   logic [7:0] remainder;
+  logic [7:0] hold_short;
   logic       pre_on_wire;
   logic [7:0] exp_ready;
   logic [7:0] pre_ready;
@@ -125,9 +126,15 @@ module sag_tx_sel
   end
 
   // A preemptable frame in progress can send its remainder ahead of an express frame. Hold
-  // stops that for the scheduled classes once it has been high for HOLD_ADVANCE.
+  // stops that for the scheduled classes, which wait below until it has been high that long.
   assign pre_on_wire = i_mm_pre_busy || (pop_r != '0 && !express_r) || pre_started_r;
-  assign remainder = {8{pre_on_wire}} & ~({8{i_hold && held_long}} & i_sched);
+  assign remainder = {8{pre_on_wire}} & ~({8{i_hold}} & i_sched);
+
+  // Keep a scheduled class back behind a preemptable frame until hold has been high for
+  // HOLD_ADVANCE. Abutting windows share one time until close, so an allowance would not keep a
+  // delayed frame out of the next stream's window. A frame kept back past START_GUARD is
+  // withdrawn by the queue manager.
+  assign hold_short = {8{pre_on_wire && i_hold && !held_long}} & i_sched;
 
   // A class popped in this or the previous cycle still shows its old head. Each channel waits
   // two cycles after its own pop, because the MAC merge sublayer may raise busy only then.
@@ -135,7 +142,7 @@ module sag_tx_sel
   assign exp_free = !i_mm_exp_busy && !express_r && !exp_started_r;
   assign pre_free = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r) && !pre_started_r;
 
-  assign exp_ready = head_valid_r & fresh & i_gate & i_express & {8{exp_free}}
+  assign exp_ready = head_valid_r & fresh & i_gate & i_express & {8{exp_free}} & ~hold_short
       & ((remainder & fits_wait) | (~remainder & fits));
   assign pre_ready = head_valid_r & fresh & i_gate & ~i_express & {8{pre_free}};
 

@@ -95,7 +95,13 @@ module tb_tx_sel;
   // Wire time plus the allowance for a preemptable remainder ahead of the frame
   function automatic int unsigned wire_needed(int c);
     bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
-    return m_head_wire[c] + ((pre_in_progress && !hold_exempt(c)) ? int'(hold_advance) : 0);
+    return m_head_wire[c] + ((pre_in_progress && !(sched[c] && hold)) ? int'(hold_advance) : 0);
+  endfunction
+
+  // A scheduled class waits behind a preemptable frame while hold is high but not yet exempt
+  function automatic bit hold_waits(int c);
+    bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
+    return sched[c] && hold && pre_in_progress && !hold_exempt(c);
   endfunction
 
   // Selection decided in this cycle for the next one
@@ -105,7 +111,7 @@ module tb_tx_sel;
     is_exp = 0;
     for (int c = 7; c >= 0; c--) begin
       if (m_head_valid[c] && fresh[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp
-          && !m_exp_prev && wire_needed(c) <= close_at_pop(c)) begin
+          && !m_exp_prev && !hold_waits(c) && wire_needed(c) <= close_at_pop(c)) begin
         pop[c] = 1'b1;
         is_exp = 1;
         return;
@@ -164,10 +170,11 @@ module tb_tx_sel;
         if (m_head_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp && !m_exp_prev) begin
           if (m_pop[c] || m_popped[c]) n_stale_refused++;
           else if (m_head_wire[c] > close_at_pop(c)) n_fit_refused++;
-          else if (wire_needed(c) > close_at_pop(c)) begin
+          else if (hold_waits(c)) begin
             n_wait_refused++;
-            if (sched[c] && hold) n_hold_short++;
-          end else if (hold_exempt(c) && m_head_wire[c] + int'(hold_advance) > close_at_pop(c)
+            n_hold_short++;
+          end else if (wire_needed(c) > close_at_pop(c)) n_wait_refused++;
+          else if (hold_exempt(c) && m_head_wire[c] + int'(hold_advance) > close_at_pop(c)
                        && (mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev)) begin
             n_hold_exempt++;
           end
@@ -445,10 +452,22 @@ module tb_tx_sel;
     close_sched = 16'(need_ns - 1);
     hold = 1'b1;
     q_valid = 8'h80;
-    expect_pop(8'h00, 0, "scheduled class under a new hold needs the allowance");
+    expect_pop(8'h00, 0, "scheduled class under a new hold waits");
     expect_pop(8'h00, 0, "scheduled class one cycle short of the hold lead", lead_cycles - 3);
     expect_pop(8'h80, 1, "scheduled class after the hold lead needs no allowance", 1);
     flush();
+
+    // Scheduled class waits under a new hold even where the allowance would fit
+    hold = 1'b0;
+    step(1);
+    close_sched = 16'(need_ns + 4000);
+    hold = 1'b1;
+    q_valid = 8'h80;
+    expect_pop(8'h00, 0, "scheduled class under a new hold waits with room for the allowance");
+    expect_pop(8'h00, 0, "scheduled class still waits one cycle short of the lead", lead_cycles - 3);
+    expect_pop(8'h80, 1, "scheduled class after the hold lead", 1);
+    flush();
+    close_sched = 16'(need_ns - 1);
     hold = 1'b0;
     q_valid = 8'h80;
     expect_pop(8'h00, 0, "scheduled class without hold needs the allowance");
@@ -504,10 +523,12 @@ module tb_tx_sel;
   task automatic test_late_hold();
     int unsigned len = 138;
     int          wire_ns = 8 * (len + 20);
-    int          window_ns = 1280;
+    int          windows[2] = '{1280, 4000};
     int unsigned advances[2] = '{1280, 1275};
     $display("late_hold: a scheduled class is exempt from the remainder allowance only after a full hold lead");
+    foreach (windows[v])
     foreach (advances[a]) begin
+      int window_ns = windows[v];
       int unsigned advance = advances[a];
       int unsigned full_lead = (8 * advance + 14) / 15 - 1;
       int unsigned leads[7] = '{0, 3, 20, full_lead - 1, full_lead, full_lead + 20, full_lead + 20};
@@ -520,27 +541,28 @@ module tb_tx_sel;
         bit exempt;
         bit drop = i == 6;
 
-        // Find the first window cycle in which the head ends by the close, with the remainder
-        // allowed for until hold has been high for HOLD_ADVANCE at 1.875 ns a cycle
+        // Find the first window cycle in which hold has been high for HOLD_ADVANCE at 1.875 ns a
+        // cycle and the head ends by the close. Until then the class waits behind the
+        // preemptable frame.
         wanted = -1;
         for (int w = 0; 2 * w < window_ns; w++) begin
           close_at_first_bit = window_ns - 2 * w - 2 * 2;
           held = drop ? w + 1 : leads[i] + w + 1;
           exempt = 15 * held >= 8 * advance;
-          needed = wire_ns + (exempt ? 0 : advance);
-          if (needed <= close_at_first_bit) begin
+          needed = wire_ns;
+          if (exempt && needed <= close_at_first_bit) begin
             wanted = w;
             break;
           end
         end
 
         run_late_window(advance, leads[i], drop, len, window_ns, popped_at);
-        $display("late_hold: HOLD_ADVANCE %0d, hold %0d cycles ahead%s, popped in window cycle %0d, wanted %0d",
-                 advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+        $display("late_hold: window %0d ns, HOLD_ADVANCE %0d, hold %0d cycles ahead%s, popped in window cycle %0d, wanted %0d",
+                 window_ns, advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
         if (popped_at != wanted) begin
           errors++;
-          $error("late_hold: HOLD_ADVANCE %0d, hold %0d cycles ahead%s, pop in window cycle %0d, wanted %0d",
-                 advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+          $error("late_hold: window %0d ns, HOLD_ADVANCE %0d, hold %0d cycles ahead%s, pop in window cycle %0d, wanted %0d",
+                 window_ns, advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
         end
       end
     end
