@@ -153,20 +153,16 @@ Weaknesses
        The earlier attempts (commits 363c225 and 9525c82) were stopped after
        80 and 76 minutes. Coverage and the top-level tests, which run every
        test twice between them, must cost less.
-   * - Scheduled express frames under a late hold
-     - The length check gives a scheduled class no allowance for a
-       preemptable remainder while hold is high, because hold rises
-       ``HOLD_ADVANCE`` before its window. Where hold rises inside the
-       window instead, as when a resynchronization ends there, such a frame
-       can wait for a remainder and run past the window's end. This follows
-       from reading the design, and no test aims at it.
    * - Remainder allowance from a rejected commit
      - The length check of an express frame behind a preemptable frame adds
        the ``HOLD_ADVANCE`` of the last ``COMMIT`` write, also of a commit
-       that was rejected, while hold still follows the active list. A
+       that was rejected, while hold still follows the active list, and a
+       scheduled class under a late hold waits for that same value. A
        rejected commit with a smaller value therefore shrinks the allowance
-       of the active schedule. This follows from reading the design, and no
-       test aims at it.
+       and the wait of the active schedule, and one with a larger value
+       keeps back frames of windows whose hold lead was complete, which
+       the queue manager can then withdraw. This follows from
+       
    * - Remainder allowance with a saturated time until close
      - The check compares the frame's wire time plus ``HOLD_ADVANCE`` with
        the time until close, which saturates at 65,535 ns. With
@@ -195,6 +191,24 @@ Weaknesses
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).
+   * - The wire monitor sizes a window by the frame
+     - The monitor's check of a scheduled start takes the window length
+       from the bytes of the frame that was sent, not from its stream's
+       descriptor, so a frame shorter than its stream's size can fail a
+       start that its window allows. The late-hold tests send full-size
+       frames.
+   * - Fragments at a window opening after a resynchronization
+     - The monitor fails a preemptable fragment on the wire when a window
+       opens, which the specification allows where the window opens less
+       than ``HOLD_ADVANCE`` after a resynchronization ends. The late-hold
+       tests excuse it within two cycles of such openings and check their
+       frames' wire times themselves.
+   * - Two steps 35 or more cycles apart
+     - The specification does not say how a step inside a resynchronization
+       moves the end of that resynchronization. With two steps 37 to 44
+       input cycles apart, the monitor's allowance for an invalid slot and
+       for kept outputs did not follow the block, so
+       ``tb_top.switch_step_random`` draws gaps of at most 30 cycles.
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
    * - Ideal-clock report of ``sag_top``
