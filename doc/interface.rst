@@ -1204,19 +1204,17 @@ point in the current hypercycle has already passed waits for the decision of a
 later boundary. A rise of ``i_ptp_valid`` carries no commit that is not yet
 decided, so such a commit waits for a later boundary and counts as late.
 
-The block places the time before a step in its hypercycle by the start of a
-hypercycle that it computed last. After a step or a rise of ``i_ptp_valid``
-presented in input cycle c, this is the start from before it for the time
-samples presented up to cycle c + 16. After a wrap at which the boundary of a
-pending commit moves, it is the start from before the wrap for the first 11
-time samples past that boundary. A step carries the commit as above only
-where the time before it lies in the hypercycle of that start or in the next
-one, or where that time and that start both lie before the first boundary at
-or after C. Otherwise the commit is not carried, waits for a later boundary
-and counts as late. A step that lands in the window is decided in the first
-output cycle after it only where the time before it lies in the hypercycle of
-that start, or where both lie before that boundary. Otherwise it is decided
-once the resynchronization has recomputed the start, at most 10 cycles later.
+The boundary B of a commit is fixed in PTP time when the commit is accepted.
+While the commit is pending and not decided, B only moves forward. When the
+time of the output cycles passes the decision point of B without a decision,
+for example because the commit was not yet armed, B moves to the first
+boundary whose decision point the time has not passed. A backward step never
+moves B back, so after a backward step the commit is decided only in the
+window of its own B, however many boundaries of the same position the time
+passes on the way. The window of B is the stretch from position
+``8,000,000 - SWITCH_MARGIN`` to B in the hypercycle that ends at B, and the
+decision, the landing of a step, the carry and the late flag of the previous
+paragraphs all refer to this B. A switch happens only in the output cycle that holds B.
 
 Time and gate execution
 -----------------------

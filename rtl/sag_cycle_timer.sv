@@ -47,7 +47,6 @@ module sag_cycle_timer
     output logic             o_freeze,
 
     // Time samples on their way to the outputs
-    output ptp_t o_probe_early,
     output ptp_t o_probe_time,
     output logic o_probe_valid,
     output logic o_jump_next,
@@ -350,7 +349,6 @@ module sag_cycle_timer
   end
 
   assign o_jump_next   = step5_r;
-  assign o_probe_early = '{sec: sec1_r, ns: ns1_r};
   assign o_probe_time  = '{sec: sec_dl_r[1], ns: ns_dl_r[1]};
   assign o_probe_valid = valid3_r;
 

@@ -83,7 +83,6 @@ module sag_gate_unit
   logic             resync;
   logic             reseek;
   logic             freeze;
-  ptp_t             probe_early;
   ptp_t             probe_time;
   logic             probe_valid;
   logic             jump_next;
@@ -120,7 +119,6 @@ module sag_gate_unit
       .o_lookup        (lookup),
       .i_reseek        (reseek),
       .o_freeze        (freeze),
-      .o_probe_early   (probe_early),
       .o_probe_time    (probe_time),
       .o_probe_valid   (probe_valid),
       .o_jump_next     (jump_next),
@@ -171,7 +169,6 @@ module sag_gate_unit
       .i_resync        (resync),
       .i_lookup        (lookup),
       .i_jump_next     (jump_next),
-      .i_probe_early   (probe_early),
       .i_probe_time    (probe_time),
       .i_probe_valid   (probe_valid),
       .o_reseek        (reseek),

@@ -29,7 +29,6 @@ module sag_switchover
     input  logic             i_resync,
     input  logic             i_lookup,
     input  logic             i_jump_next,
-    input  ptp_t             i_probe_early,
     input  ptp_t             i_probe_time,
     input  logic             i_probe_valid,
     output logic             o_reseek,
@@ -55,10 +54,7 @@ module sag_switchover
 
   localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
   localparam logic [29:0] CYCLE30 = 30'd8_000_000;
-  localparam logic [29:0] CYCLE2_30 = 30'd16_000_000;
   localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
-  // Arm count from which A and the compares of D hold values of this commit
-  localparam int unsigned FRAME_CYCLES = 24;
 
   // Latch the request
   logic                  pend_r;
@@ -69,7 +65,6 @@ module sag_switchover
   logic [     47:0]      csec_r;
   logic [     29:0]      cns_r;
   logic [POS_W-1:0]      thr_r;
-  logic [     23:0]      thr_next_r;
   logic [     15:0]      early_r;
   logic [     15:0]      late_cfg_r;
   logic [PORTS-1:0][7:0] sched_r;
@@ -79,7 +74,6 @@ module sag_switchover
       csec_r     <= i_change_time.sec;
       cns_r      <= i_change_time.ns;
       thr_r      <= 23'(CYCLE30) - i_margin;
-      thr_next_r <= 24'(CYCLE2_30) - {1'b0, i_margin};
       early_r    <= i_early;
       late_cfg_r <= i_late;
       sched_r    <= i_sched;
@@ -178,44 +172,41 @@ module sag_switchover
         || (parts.hi_same && (parts.lo_after || (parts.lo_same && parts.ns_reached)));
   endfunction
 
-  // Compare the start of the current hypercycle with A, B and the start D of the hypercycle
-  // that ends at the pending boundary. An A before time zero wraps, so it counts as passed.
-  // The decision lies far from a boundary, so the start may lag a wrap.
+  // Compare the start of the current hypercycle with D, the start of the hypercycle that ends at
+  // the pending boundary, and with B_D. A D before time zero wraps, so it counts as passed. The
+  // decision lies far from a boundary, so the start may lag a wrap.
   ptp_t                time_a;
   ptp_t                time_b;
   ptp_t                start_d_r;
-  time_compare_t       compare_a_r;
-  time_compare_t       compare_b_r;
+  ptp_t                boundary_r;
+  logic                d_wrap_r;
   time_compare_t       compare_d_r;
-  logic                reached_a_r;
-  logic                reached_b_r;
+  time_compare_t       compare_bd_r;
   logic                reached_d_r;
+  logic                past_bd_r;
   logic          [1:0] compare_ok_r;
+  logic                start_ok;
 
   assign time_a = '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
   assign time_b = '{sec: {bsec_hi_r, bsec_lo_r}, ns: bns_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      compare_a_r  <= '0;
-      compare_b_r  <= '0;
       compare_d_r  <= '0;
-      reached_a_r  <= 1'b0;
-      reached_b_r  <= 1'b0;
+      compare_bd_r <= '0;
       reached_d_r  <= 1'b0;
+      past_bd_r    <= 1'b0;
       compare_ok_r <= '0;
     end else begin
       compare_ok_r <= {compare_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
-      compare_a_r <= compare_parts(
-          i_cycle_start, time_a, 1'b0, (csec_r[47:24] == '0) && alo_borrow_r
-      );
-      compare_b_r <= compare_parts(i_cycle_start, time_b, 1'b0, 1'b0);
-      compare_d_r <= compare_parts(i_cycle_start, start_d_r, 1'b0, 1'b0);
-      reached_a_r <= combine_parts(compare_a_r);
-      reached_b_r <= combine_parts(compare_b_r);
-      reached_d_r <= combine_parts(compare_d_r);
+      compare_d_r  <= compare_parts(i_cycle_start, start_d_r, 1'b0, d_wrap_r);
+      compare_bd_r <= compare_parts(i_cycle_start, boundary_r, 1'b0, 1'b0);
+      reached_d_r  <= combine_parts(compare_d_r);
+      past_bd_r    <= combine_parts(compare_bd_r);
     end
   end
+
+  assign start_ok = compare_ok_r[1] && i_cycle_start_ok;
 
   // Keep the last compare with D made on a steady start, because the boundary swap falls in the
   // cycles after a wrap, while the start is being updated
@@ -225,57 +216,24 @@ module sag_switchover
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       past_d_r <= 1'b0;
-    end else if (compare_ok_r[1] && i_cycle_start_ok) begin
+    end else if (start_ok) begin
       past_d_r <= reached_d_r;
     end else if (land) begin
       past_d_r <= 1'b1;
     end
   end
 
-  // Follow D until the decision, then freeze it
-  //
-  // D is the later of the current hypercycle start and A, so B_D = D + 8 ms is the boundary at
-  // which the pending commit switches.
-  logic        dec_any;
+  // Add one hypercycle to D for B_D, and the decision point to D for E_D = B_D - margin, in two
+  // stages
   logic [30:0] boundary_sum_r;
   logic [23:0] boundary_low_r;
   logic [24:0] boundary_low_inc_r;
   logic [23:0] boundary_high_r;
   logic [23:0] boundary_high_inc_r;
-  ptp_t        boundary_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!dec_r && compare_ok_r[1] && i_cycle_start_ok) begin
-      if (reached_a_r) begin
-        start_d_r <= i_cycle_start;
-      end else begin
-        start_d_r <= time_a;
-      end
-    end
-  end
-
-  // Add one and two hypercycles to D for B_D and B_D + 8 ms, and the decision point to both for
-  // E_D = B_D - margin and E_D + 8 ms, in two stages
   logic [30:0] dpoint_sum_r;
+  logic        dpoint_wrap_r;
   ptp_t        dpoint_r;
-  logic [30:0] dpoint_next_sum_r;
-  ptp_t        dpoint_next_r;
-  logic [30:0] boundary_next_sum_r;
-  ptp_t        boundary_next_r;
-
-  function automatic ptp_t carry_sum(input logic [30:0] sum, input logic [23:0] low,
-                                     input logic [24:0] low_inc, input logic [23:0] high,
-                                     input logic [23:0] high_inc);
-    logic [30:0] less;
-    logic        carry;
-    ptp_t        result;
-    less = sum - {1'b0, NS_SEC};
-    carry = !less[30];
-    result.ns = carry ? less[29:0] : sum[29:0];
-    result.sec[23:0] = carry ? low_inc[23:0] : low;
-    result.sec[47:24] = (carry && low_inc[24]) ? high_inc : high;
-    return result;
-  endfunction
+  logic        dpoint_wrapped_r;
 
   always_ff @(posedge i_clk) begin
     logic [30:0] boundary_less;
@@ -284,8 +242,7 @@ module sag_switchover
     logic        dpoint_carry;
     boundary_sum_r      <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
     dpoint_sum_r        <= {1'b0, start_d_r.ns} + {8'd0, thr_r};
-    dpoint_next_sum_r   <= {1'b0, start_d_r.ns} + {7'd0, thr_next_r};
-    boundary_next_sum_r <= {1'b0, start_d_r.ns} + {1'b0, CYCLE2_30};
+    dpoint_wrap_r       <= d_wrap_r;
     boundary_low_r      <= start_d_r.sec[23:0];
     boundary_low_inc_r  <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
     boundary_high_r     <= start_d_r.sec[47:24];
@@ -302,41 +259,22 @@ module sag_switchover
     dpoint_r.sec[23:0] <= dpoint_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
     dpoint_r.sec[47:24] <= (dpoint_carry && boundary_low_inc_r[24]) ?
         boundary_high_inc_r : boundary_high_r;
-    dpoint_next_r <= carry_sum(
-        dpoint_next_sum_r, boundary_low_r, boundary_low_inc_r, boundary_high_r, boundary_high_inc_r
-    );
-    boundary_next_r <= carry_sum(
-        boundary_next_sum_r,
-        boundary_low_r,
-        boundary_low_inc_r,
-        boundary_high_r,
-        boundary_high_inc_r
-    );
+    dpoint_wrapped_r <= dpoint_wrap_r && !dpoint_carry;
   end
 
-  // Compare every valid time sample with D, E_D and B_D, and with E_D + 8 ms and B_D + 8 ms
+  // Compare every valid time sample with D, E_D and B_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
-  // The compare with D takes the sample two cycles earlier, so that it meets the D from which
-  // E_D and B_D are formed for that sample.
   time_compare_t       compare_start_r;
-  logic          [1:0] at_start_r;
   time_compare_t       compare_sample_r;
   time_compare_t       compare_dpoint_r;
-  time_compare_t       compare_bound_r;
-  time_compare_t       compare_sample_next_r;
-  time_compare_t       compare_dpoint_next_r;
   logic                probe_ok_r;
   logic          [1:0] probe_ok_dly_r;
   logic                due_next_r;
   logic                due_r;
   logic                in_margin_next_r;
   logic          [2:0] in_d_r;
-  logic          [2:0] in_next_r;
-  logic          [1:0] place_r;
-  logic          [1:0] place_next_r;
-  logic                due_after_r;
-  logic          [3:0] d_late_r;
+  logic          [1:0] before_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,120 +283,129 @@ module sag_switchover
       due_next_r       <= 1'b0;
       due_r            <= 1'b0;
       in_margin_next_r <= 1'b0;
-      at_start_r       <= '0;
       in_d_r           <= '0;
-      in_next_r        <= '0;
-      place_r          <= '0;
-      place_next_r     <= '0;
-      due_after_r      <= 1'b0;
+      before_r         <= '0;
     end else begin
-      probe_ok_r <= i_probe_valid;
-      probe_ok_dly_r <= {probe_ok_dly_r[0], probe_ok_r};
-      due_next_r <= probe_ok_r && combine_parts(compare_sample_r);
-      due_r <= due_next_r;
+      probe_ok_r       <= i_probe_valid;
+      probe_ok_dly_r   <= {probe_ok_dly_r[0], probe_ok_r};
+      due_next_r       <= probe_ok_r && combine_parts(compare_sample_r);
+      due_r            <= due_next_r;
       in_margin_next_r <= probe_ok_r && combine_parts(compare_dpoint_r);
-      at_start_r <= {at_start_r[0], combine_parts(compare_start_r)};
-
-      // Place the sample in the hypercycle that starts at D, or at B_D
-      in_d_r <= {in_d_r[1:0], probe_ok_r && at_start_r[1]};
-      in_next_r <= {in_next_r[1:0], probe_ok_r && combine_parts(compare_bound_r)};
-      place_r <= {
-        place_r[0],
-        probe_ok_r && (at_start_r[1] || !d_late_r[2]) && !combine_parts(compare_dpoint_r)
-      };
-      place_next_r <= {
-        place_next_r[0],
-        probe_ok_r && combine_parts(compare_bound_r) && !combine_parts(compare_dpoint_next_r)
-      };
-      due_after_r <= probe_ok_r && combine_parts(compare_sample_next_r);
+      in_d_r           <= {in_d_r[1:0], probe_ok_r && combine_parts(compare_start_r)};
+      before_r         <= {before_r[0], probe_ok_r && !combine_parts(compare_dpoint_r)};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    compare_start_r       <= compare_parts(i_probe_early, start_d_r, 1'b0, 1'b0);
-    compare_sample_r      <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
-    compare_dpoint_r      <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
-    compare_bound_r       <= compare_parts(i_probe_time, boundary_r, 1'b0, 1'b0);
-    compare_sample_next_r <= compare_parts(i_probe_time, boundary_next_r, 1'b1, 1'b0);
-    compare_dpoint_next_r <= compare_parts(i_probe_time, dpoint_next_r, 1'b0, 1'b0);
-  end
-
-  // Keep the compares of consecutive samples usable together
-  //
-  // D lies on a boundary at or after A, but after a step or a wrap it can belong to another
-  // hypercycle than the sample. A sample s before E_D is in the hypercycle that ends at the
-  // pending boundary B_D when s is at or after D, or when D is A, because then no boundary at
-  // or after C lies between s and B_D. A sample from B_D up to E_D + 8 ms is likewise in the
-  // hypercycle that ends at B_D + 8 ms. The samples of a pair need the same D, which
-  // dpoint_same_r checks, or a D that moved on to B_D between them (d_step_r), and a D computed
-  // for this commit (frame_ok_r). The late flag comes with that D, as D other than A, and is
-  // always set for B_D + 8 ms. Loads of D lie at least six cycles apart, so a D that moved
-  // between the samples of a pair was steady before them.
-  ptp_t       dpoint_prev_r;
-  logic       dpoint_same_r;
-  logic       dpoint_same_dly_r;
-  logic       frame_ok_r;
-  logic [4:0] frame_dly_r;
-  logic [3:0] d_step_r;
-
-  always_ff @(posedge i_clk) begin
-    dpoint_prev_r     <= dpoint_r;
-    dpoint_same_r     <= dpoint_r == dpoint_prev_r;
-    dpoint_same_dly_r <= dpoint_same_r;
-    d_late_r          <= {d_late_r[2:0], start_d_r != time_a};
-    d_step_r          <= {d_step_r[2:0], start_d_r == boundary_r};
+    compare_start_r  <= compare_parts(i_probe_time, start_d_r, 1'b0, d_wrap_r);
+    compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
+    compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, dpoint_wrapped_r);
   end
 
   // Decide and swap for the next output cycle
-  logic             in_window;
-  logic             missed_r;
-  logic [POS_W-1:0] last_pos_r;
-  logic             decide;
-  logic             jump_ok;
-  logic             carry_d;
-  logic             carry_next;
-  logic             carry;
-  logic             carry_lead;
-  logic             crossing;
-  logic             cross_r;
-  logic             cross_late_r;
-  logic             cross_next_r;
-  logic             land_bnd;
-  logic             bnd_swap;
-  logic             swap;
-  logic             cancel;
+  logic                in_window;
+  logic                tracked;
+  logic                crossing;
+  logic                cross_r;
+  logic                cross_next_r;
+  logic                land_bnd;
+  logic                land_any;
+  logic                carry_any;
+  logic                decide;
+  logic                carry;
+  logic                dec_any;
+  logic                carry_lead;
+  logic                open;
+  logic                catch_up;
+  logic                move_on;
+  logic                init_d;
+  logic                d_set_r;
+  logic                d_late_r;
+  time_compare_t       compare_late_r;
+  logic          [2:0] d_age_r;
+  logic                d_steady;
+  logic                bnd_swap;
+  logic                swap;
+  logic                cancel;
 
-  // Decide in the first output cycle whose position lies in the window, also inside a
-  // resynchronization. A commit that is not armed in that cycle has missed the decision point
-  // and waits for a later boundary, until the position leaves the window or moves back. The
-  // compare of the hypercycle start may not be ready in that cycle after a snap, so the
-  // decision waits for it.
-  assign in_window = i_next_track && (i_next_pos >= thr_r);
-  assign cancel = i_sw_cancel && pend_r && !dec_r;
-  assign decide     = armed_r && !dec_r && !cancel && in_window && !missed_r && !i_next_bnd
-      && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
+  // Hold D as the commit's own, and move it only forward
+  //
+  // D is set to A once A is known. While the commit is pending and undecided, D moves on by one
+  // hypercycle where the time passes E_D without a decision, and to the current hypercycle start
+  // where that start has passed B_D. Every use of D waits five cycles after D changes, because
+  // the compares of a pair of samples at cycle X use D from X-5 to X-3, and both must meet the
+  // same D.
+  assign init_d     = pend_r && (arm_cnt_r == CNT_W'(13));
+  assign d_steady   = d_set_r && (d_age_r >= 3'd5);
+  assign open       = pend_r && d_steady && !dec_r;
+  assign cancel     = i_sw_cancel && pend_r && !dec_r;
 
-  // A forward step from before the decision point that lands past the boundary decides in the
-  // cycle before the last one ahead of the step, so that the swap can follow in that last cycle.
-  // The sample before the step must lie before E_D in the hypercycle of D, or before E_D + 8 ms
-  // in the one after it, and the sample after the step past B_D or B_D + 8 ms. The outputs of
-  // the decision cycle take the lead and the cap only where its sample is in that hypercycle.
-  assign jump_ok = armed_r && !dec_r && !cancel && i_jump_next && frame_dly_r[4];
-  assign carry_d = jump_ok && dpoint_same_dly_r && place_r[1] && due_next_r;
-  assign carry_next = jump_ok && place_next_r[1]
-      && (dpoint_same_dly_r ? due_after_r : d_step_r[3] && due_next_r);
-  assign carry = carry_d || carry_next;
-  assign carry_lead = ((carry_d && in_d_r[2]) || (carry_next && in_next_r[2])) && !i_next_bnd;
+  // Decide in the first output cycle whose position lies in the window of B_D, also inside a
+  // resynchronization. Where the start has passed B_D, D takes that start.
+  assign in_window  = i_next_track && (i_next_pos >= thr_r);
+  assign tracked    = open && in_window && !i_next_bnd && start_ok && reached_d_r;
+  assign decide     = tracked && armed_r && !cancel;
+
+  // A forward step from before E_D that lands past B_D decides in the cycle before the last
+  // one ahead of the step, so that the swap can follow in that last cycle. The outputs of the
+  // decision cycle take the lead and the cap only where its sample lies at or after D.
+  assign carry_any  = open && i_jump_next && before_r[1] && due_next_r;
+  assign carry      = carry_any && armed_r && !cancel;
+  assign carry_lead = carry && in_d_r[2] && !i_next_bnd;
 
   // Time samples that cross E_D decide in the output cycle of the sample at E_D, or in the one
   // before it where that one already holds B_D. This takes a step that lands in the window,
-  // and a crossing inside a resynchronization, in their exact cycle. The sample before the
-  // crossing must lie in the hypercycle of D, or else the step may have passed a boundary.
-  assign crossing = frame_dly_r[4] && dpoint_same_dly_r && in_margin_next_r && place_r[1]
-      && !due_next_r;
-  assign land_bnd = cross_r && due_next_r;
-  assign land = armed_r && !dec_r && !cancel && (land_bnd || cross_next_r);
-  assign dec_any = decide || carry || land;
+  // and a crossing inside a resynchronization, in their exact cycle.
+  assign crossing   = open && in_margin_next_r && before_r[1] && !due_next_r;
+  assign land_bnd   = cross_r && due_next_r;
+  assign land_any   = open && (land_bnd || cross_next_r);
+  assign land       = land_any && armed_r && !cancel;
+  assign dec_any    = decide || carry || land;
+
+  // Move D on where the time passes E_D before the commit is armed, and catch up with a start
+  // past B_D
+  assign catch_up   = open && start_ok && past_bd_r && !carry && !land;
+  assign move_on    = open && !armed_r && ((tracked && !past_bd_r) || carry_any || land_any);
+
+  always_ff @(posedge i_clk) begin
+    if (init_d) begin
+      start_d_r <= time_a;
+    end else if (catch_up) begin
+      start_d_r <= i_cycle_start;
+    end else if (move_on) begin
+      start_d_r <= boundary_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_set_r        <= 1'b0;
+      d_wrap_r       <= 1'b0;
+      compare_late_r <= '0;
+      d_late_r       <= 1'b0;
+      d_age_r        <= '0;
+    end else begin
+      if (i_sw_ready) begin
+        d_set_r <= 1'b0;
+      end else if (init_d) begin
+        d_set_r <= 1'b1;
+      end
+      if (init_d) begin
+        d_wrap_r <= (csec_r[47:24] == '0) && alo_borrow_r;
+      end else if (catch_up || move_on) begin
+        d_wrap_r <= 1'b0;
+      end
+
+      // Mark the switch late where D lies at or after B, the first boundary at or after C
+      compare_late_r <= compare_parts(start_d_r, time_b, 1'b0, 1'b0);
+      d_late_r <= !d_wrap_r && combine_parts(compare_late_r);
+      if (init_d || catch_up || move_on) begin
+        d_age_r <= '0;
+      end else if (d_age_r != 3'd7) begin
+        d_age_r <= d_age_r + 3'd1;
+      end
+    end
+  end
 
   // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
   // executors move to entry 0 of the new lists. Elsewhere due_r finds the cycle from the time
@@ -480,11 +427,8 @@ module sag_switchover
       dec_r        <= 1'b0;
       late_r       <= 1'b0;
       arm_cnt_r    <= '0;
-      missed_r     <= 1'b0;
       cross_r      <= 1'b0;
       cross_next_r <= 1'b0;
-      frame_ok_r   <= 1'b0;
-      frame_dly_r  <= '0;
       o_reseek     <= 1'b0;
     end else begin
       o_reseek <= swap && !bnd_swap && (i_lookup || !i_resync);
@@ -505,57 +449,14 @@ module sag_switchover
       if (swap) begin
         dec_r <= 1'b0;
       end else if (dec_any) begin
-        dec_r <= 1'b1;
-        if (decide) begin
-          late_r <= reached_b_r;
-        end else if (carry) begin
-          late_r <= carry_next || d_late_r[3];
-        end else begin
-          late_r <= cross_late_r;
-        end
-      end
-
-      // Follow the window of the tracked position
-      if (i_next_track) begin
-        if (!in_window) begin
-          missed_r <= 1'b0;
-        end else if (i_next_pos < last_pos_r) begin
-          missed_r <= !armed_r;
-        end else if (!armed_r) begin
-          missed_r <= 1'b1;
-        end
-      end
-
-      // Mark a commit missed where samples cross E_D before it is armed. This also covers a
-      // step into the window, which is not tracked until the snap.
-      if (!armed_r && (land_bnd || cross_next_r)) begin
-        missed_r <= 1'b1;
+        dec_r  <= 1'b1;
+        late_r <= d_late_r || catch_up;
       end
 
       // Follow a crossing of E_D to the output cycle of its sample, or to the one before it
       // where the sample after it passes B_D
       cross_r      <= crossing;
       cross_next_r <= cross_r && !due_next_r;
-      if (crossing) begin
-        cross_late_r <= d_late_r[3];
-      end
-
-      // Wait until the compares of both samples of a pair use a D of this commit
-      if (i_sw_ready) begin
-        frame_ok_r <= 1'b0;
-      end else if (pend_r && (arm_cnt_r >= CNT_W'(FRAME_CYCLES)) && compare_ok_r[1]
-          && i_cycle_start_ok) begin
-        frame_ok_r <= 1'b1;
-      end
-      frame_dly_r <= i_sw_ready ? '0 : {frame_dly_r[3:0], frame_ok_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_pos_r <= '0;
-    end else if (i_next_track) begin
-      last_pos_r <= i_next_pos;
     end
   end
 
