@@ -1207,14 +1207,18 @@ decided, so such a commit waits for a later boundary and counts as late.
 The boundary B of a commit is fixed in PTP time when the commit is accepted.
 While the commit is pending and not decided, B only moves forward. When the
 time of the output cycles passes the decision point of B without a decision,
-for example because the commit was not yet armed, B moves to the first
-boundary whose decision point the time has not passed. A backward step never
+for example because the commit was not yet armed, B moves to the next
+boundary. When the time passes B itself without a switch, by a step that
+carries no commit or a rise of ``i_ptp_valid``, B moves to the end of the
+hypercycle that holds the time, and a time in the window of that boundary is
+decided there as a landing. A backward step never
 moves B back, so after a backward step the commit is decided only in the
 window of its own B, however many boundaries of the same position the time
 passes on the way. The window of B is the stretch from position
 ``8,000,000 - SWITCH_MARGIN`` to B in the hypercycle that ends at B, and the
 decision, the landing of a step, the carry and the late flag of the previous
-paragraphs all refer to this B. A switch happens only in the output cycle that holds B.
+paragraphs all refer to this B. A switch happens only in the output cycle
+that holds B.
 
 Time and gate execution
 -----------------------
