@@ -474,9 +474,8 @@ The changes that keep the outputs from the last cycle ahead of a step, decide
 a switch inside a resynchronization and add the remainder allowance to the
 express length check were reviewed against the specification by a reviewer
 with no part in them. Cases were worked by hand and run in a copy of the gate
-and transmission selection unit benches. Rows S1 and S3 are fixed, S5 is
-settled in the specification, and S2, S4 and S6 are listed in the known
-issues.
+and transmission selection unit benches. Rows S1, S2 and S3 are fixed, S5 is
+settled in the specification, and S4 and S6 are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -504,9 +503,13 @@ issues.
        decision point, or a second step within about 34 ns of a first, does
        not carry the pending commit, which then switches a hypercycle late.
      - low
-     - None. The boundary is not known again until the start of the
-       hypercycle has settled. Listed in the known issues.
-     - a run of the gate unit bench in the review copy, not in the suite
+     - The boundary of a pending commit is held as the commit's own and
+       moves only forward, so a pair of time samples decides from its
+       compares with that boundary and its decision point alone, without
+       waiting for the start of the hypercycle to settle.
+     - ``tb_gate_unit.carry_after_step``, ``tb_gate_unit.carry_after_wrap``,
+       ``tb_top.switch_second_step_carry``, ``tb_top.switch_wrap_late_step``,
+       ``tb_top.switch_land_other_window``, ``tb_top.switch_step_random``
    * - S3
      - A ``BASE_NS`` write before time had ever been valid froze the gates
        at the old default gates and both times until close at zero until
