@@ -474,8 +474,8 @@ The changes that keep the outputs from the last cycle ahead of a step, decide
 a switch inside a resynchronization and add the remainder allowance to the
 express length check were reviewed against the specification by a reviewer
 with no part in them. Cases were worked by hand and run in a copy of the gate
-and transmission selection unit benches. Rows S1, S2 and S3 are fixed, S5 is
-settled in the specification, and S4 and S6 are listed in the known issues.
+and transmission selection unit benches. Rows S1, S2, S3 and S6 are fixed,
+S5 is settled in the specification, and S4 is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -540,9 +540,12 @@ settled in the specification, and S4 and S6 are listed in the known issues.
        remainder allowance of the active schedule, because the allowance
        takes the value of the last ``COMMIT`` write.
      - low
-     - None. The specification states the value that the check takes, and
-       the case is listed in the known issues.
-     - none, found by reading
+     - The allowance and the wait of a scheduled class under a late hold
+       take the value of the active lists, swapped at the switch, and from
+       the decision to the boundary the larger or the smaller of the active
+       and the new value.
+     - ``tb_top.hold_lead_rejected_commit``,
+       ``tb_top.late_hold_rejected_commit``, ``tb_top.hold_lead_pending_commit``
 
 Review of the FRER plan
 -----------------------

@@ -1335,22 +1335,29 @@ time is the time until close of cycle k - 1 less the lengths in ns of cycles
 k - 1 and k, so a frame that passes the check ends at or before the close.
 While a preemptable frame is in progress, an express frame can wait for its
 non-preemptable remainder, so the check then needs ``8 * (bytes + 20) +
-HOLD_ADVANCE`` ns instead, with the ``HOLD_ADVANCE`` latched by the last
-``COMMIT`` write, accepted or not. A preemptable frame is in progress in cycle k - 1 when
-``i_mm_pre_busy`` is high in it or a preemptable frame was started in cycle
-k - 1 or k - 2. A scheduled class takes no allowance while ``o_hold`` is high
-in cycle k - 1. Instead, while a preemptable frame is in progress, it does not
-start until ``o_hold`` has been high for the same ``HOLD_ADVANCE``, because
-the MAC merge sublayer has then held the preemptable frame. Abutting windows
-of different streams share one time until close, so an allowance would not
-keep a frame that a remainder delays out of the next stream's window, and the
-queue manager's ``START_GUARD`` withdrawal bounds the wait instead. The hold
-time is counted in clock cycles at 1.875 ns each. With n the number of
-consecutive cycles up to and including cycle k - 1 in which ``o_hold`` is
-high, the class can start when ``n * 1.875 >= HOLD_ADVANCE``. A time step
-adds nothing to the count, and because 1.875 ns is just under the clock
-period, the count never runs ahead of the wire. The highest class that passes starts. A preemptable frame starts when its head was
-valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
+HOLD_ADVANCE`` ns instead. ``HOLD_ADVANCE`` is here the value of the active
+lists, and from the decision of a switch to its boundary the larger of the
+values of the active and the new lists. A preemptable frame is in progress in
+cycle k - 1 when ``i_mm_pre_busy`` is high in it or a preemptable frame was
+started in cycle k - 1 or k - 2.
+
+A scheduled class takes no allowance while ``o_hold`` is high in cycle k - 1.
+Instead, while a preemptable frame is in progress, it does not start until
+hold has been high for ``HOLD_ADVANCE``, here the value of the active lists,
+or from the decision of a switch to its boundary the smaller of the two
+values. With ``o_hold`` high from cycle j through cycle k - 1, that is when
+``t(k) - t(j) >= HOLD_ADVANCE``, where a cycle with a step counts the
+increment that the block takes for it, ``NOMINAL_INC`` rounded down. A window
+with its full hold lead therefore starts its frame as it would without the
+wait. A window whose hold rose later, as after a resynchronization, keeps its
+frame back for at most ``START_GUARD``, after which the queue manager
+withdraws it. The wait relies on the MAC merge sublayer holding a preemptable
+frame from ``HOLD_ADVANCE`` after hold rises, which you must allow for when
+you choose ``HOLD_ADVANCE``. An allowance would not serve here, because
+abutting windows of different streams share one time until close.
+
+The highest class that passes starts. A preemptable frame starts when its
+head was valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
 preemptable frame was started in the two cycles before cycle k and no express
 frame starts in cycle k, highest class first. A preemptable frame needs no
 length check because hold preempts it. A class popped in cycle k - 1 or

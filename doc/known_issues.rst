@@ -153,16 +153,6 @@ Weaknesses
        The earlier attempts (commits 363c225 and 9525c82) were stopped after
        80 and 76 minutes. Coverage and the top-level tests, which run every
        test twice between them, must cost less.
-   * - Remainder allowance from a rejected commit
-     - The length check of an express frame behind a preemptable frame adds
-       the ``HOLD_ADVANCE`` of the last ``COMMIT`` write, also of a commit
-       that was rejected, while hold still follows the active list, and a
-       scheduled class under a late hold waits for that same value. A
-       rejected commit with a smaller value therefore shrinks the allowance
-       and the wait of the active schedule, and one with a larger value
-       keeps back frames of windows whose hold lead was complete, which
-       the queue manager can then withdraw. This follows from
-       
    * - Remainder allowance with a saturated time until close
      - The check compares the frame's wire time plus ``HOLD_ADVANCE`` with
        the time until close, which saturates at 65,535 ns. With

@@ -571,6 +571,37 @@ module sag_top
       .o_safe_enter    (safe_enter)
   );
 
+  // Keep the HOLD_ADVANCE of the active lists and of the pending commit. From the decision to
+  // the boundary the hold of either list can run, so the remainder allowance takes the larger
+  // value and the wait of a scheduled class the smaller one.
+  logic [15:0] hold_new_r;
+  logic [15:0] hold_act_r;
+  logic [15:0] hold_allow_r;
+  logic [15:0] hold_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_new_r   <= '0;
+      hold_act_r   <= '0;
+      hold_allow_r <= '0;
+      hold_wait_r  <= '0;
+    end else begin
+      if (sw_ready) begin
+        hold_new_r <= ccfg.hold_advance;
+      end
+      if (swap) begin
+        hold_act_r <= hold_new_r;
+      end
+      if (decided && !swap) begin
+        hold_allow_r <= (hold_new_r > hold_act_r) ? hold_new_r : hold_act_r;
+        hold_wait_r  <= (hold_new_r > hold_act_r) ? hold_act_r : hold_new_r;
+      end else begin
+        hold_allow_r <= swap ? hold_new_r : hold_act_r;
+        hold_wait_r  <= swap ? hold_new_r : hold_act_r;
+      end
+    end
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     sag_tx_sel u_tx (
         .i_clk         (i_clk),
@@ -582,7 +613,8 @@ module sag_top
         .i_next_inc    (next_inc),
         .i_sched       (act_sched[p]),
         .i_express     (cfg.port_cfg[p].express),
-        .i_hold_advance(ccfg.hold_advance),
+        .i_hold_advance(hold_allow_r),
+        .i_hold_wait   (hold_wait_r),
         .i_q_valid     (i_q_valid[p]),
         .i_q_len       (i_q_len[p]),
         .o_q_pop       (o_q_pop[p]),

@@ -15,6 +15,7 @@ module sag_tx_sel
     input logic [ 7:0] i_sched,
     input logic [ 7:0] i_express,
     input logic [15:0] i_hold_advance,
+    input logic [15:0] i_hold_wait,
 
     // Queue heads
     input  logic [7:0]              i_q_valid,
@@ -47,31 +48,23 @@ module sag_tx_sel
     end
   end
 
-  // Time hold has been high, in eighths of a ns. Count clock cycles at 1.875 ns rather than
-  // PTP time, because a time step moves nothing on the wire. The count stops once its top bit
-  // is set, above any threshold.
-  localparam int unsigned CYCLE_EIGHTHS = 15;
-
-  logic [19:0] held_r;
-  logic [18:0] held_need_r;
+  // Time for which hold has been high, from the start of the cycle in which it rose to the end
+  // of this cycle. The cycle timer gives each cycle's increment, and the nominal one in a cycle
+  // with a step, so a step adds no time. The sum stops once its top bit is set.
+  logic [16:0] held_r;
   logic        held_long;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r      <= '0;
-      held_need_r <= '0;
-    end else begin
-      if (!i_hold) begin
-        held_r <= '0;
-      end else if (!held_r[19]) begin
-        held_r <= held_r + 20'(CYCLE_EIGHTHS);
-      end
-      held_need_r <= (i_hold_advance > 16'd1) ? {i_hold_advance, 3'b000} - 19'(CYCLE_EIGHTHS) : '0;
+      held_r <= '0;
+    end else if (!i_hold) begin
+      held_r <= 17'(i_next_inc);
+    end else if (!held_r[16]) begin
+      held_r <= held_r + 17'(i_next_inc);
     end
   end
 
-  // The count leaves out the decision cycle itself, so the threshold is one cycle short
-  assign held_long = held_r >= {1'b0, held_need_r};
+  assign held_long = i_hold && (held_r >= 17'(i_hold_wait));
 
   // Carry the time until close into the cycle of the pop. The cycle timer gives the length of
   // the output cycle after next, so one register aligns it with the current cycle.

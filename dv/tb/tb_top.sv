@@ -219,6 +219,7 @@ module tb_top #(
   `include "late_hold_random_tests.svh"
   `include "switch_step_pair_tests.svh"
   `include "switch_step_random_tests.svh"
+  `include "hold_lead_tests.svh"
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -264,6 +265,7 @@ module tb_top #(
     if (!found) late_hold_random_dispatch(test_name, found);
     if (!found) switch_step_pair_dispatch(test_name, found);
     if (!found) switch_step_random_dispatch(test_name, found);
+    if (!found) hold_lead_dispatch(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     final_checks();

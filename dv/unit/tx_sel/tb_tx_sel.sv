@@ -11,7 +11,7 @@ module tb_tx_sel;
   import sag_pkg::*;
 
   localparam int unsigned PERIOD_PS = 1876;
-  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned WATCHDOG = 600_000;
 
   logic                     clk;
   logic                     rst_n;
@@ -23,6 +23,7 @@ module tb_tx_sel;
   logic [ 7:0]              sched;
   logic [ 7:0]              express;
   logic [15:0]              hold_advance;
+  logic [15:0]              hold_wait;
   logic [ 7:0]              q_valid;
   logic [ 7:0][BYTES_W-1:0] q_len;
   logic [ 7:0]              q_pop;
@@ -42,6 +43,7 @@ module tb_tx_sel;
       .i_sched      (sched),
       .i_express    (express),
       .i_hold_advance(hold_advance),
+      .i_hold_wait   (hold_wait),
       .i_q_valid    (q_valid),
       .i_q_len      (q_len),
       .o_q_pop      (q_pop),
@@ -78,7 +80,7 @@ module tb_tx_sel;
   bit                m_reported;
   logic        [2:0] m_class;
   bit                m_overrun_due;
-  int unsigned       m_hold_cycles;
+  int unsigned       m_held_ns;
 
   // Time until close at the first bit, which leaves at the end of the cycle of the pop
   function automatic int unsigned close_at_pop(int c);
@@ -86,10 +88,10 @@ module tb_tx_sel;
     return (close > m_inc + int'(next_inc)) ? close - m_inc - int'(next_inc) : 0;
   endfunction
 
-  // A scheduled class is exempt once hold has been high for HOLD_ADVANCE, this cycle included,
-  // counted at 1.875 ns a cycle
+  // A scheduled class is exempt once the cycles of its hold run, this one included, span the
+  // wait value
   function automatic bit hold_exempt(int c);
-    return sched[c] && hold && 15 * (longint'(m_hold_cycles) + 1) >= 8 * longint'(hold_advance);
+    return sched[c] && hold && longint'(m_held_ns) + longint'(m_inc) >= longint'(hold_wait);
   endfunction
 
   // Wire time plus the allowance for a preemptable remainder ahead of the frame
@@ -145,7 +147,7 @@ module tb_tx_sel;
       m_reported    <= 0;
       m_class       <= 0;
       m_overrun_due <= 0;
-      m_hold_cycles <= 0;
+      m_held_ns     <= 0;
     end else begin
       cycles++;
       if (q_pop !== m_pop || (m_pop != 0 && tx_express !== m_exp) || (m_pop == 0 && tx_express)) begin
@@ -194,7 +196,7 @@ module tb_tx_sel;
       end
       m_exp_prev <= m_exp;
       m_pre_prev <= m_pop != 0 && !m_exp;
-      m_hold_cycles <= hold ? m_hold_cycles + 1 : 0;
+      m_held_ns     <= hold ? m_held_ns + m_inc : 0;
       m_popped   <= m_pop;
       m_pop      <= next_pop;
       m_exp      <= next_exp;
@@ -214,6 +216,7 @@ module tb_tx_sel;
     sched       = '0;
     express     = '0;
     hold_advance = 16'd1024;
+    hold_wait    = 16'd1024;
     q_valid     = '0;
     q_len       = '{default: 11'd64};
     mm_exp_busy = 1'b0;
@@ -410,7 +413,7 @@ module tb_tx_sel;
   task automatic test_remainder();
     int unsigned wire_ns = 8 * (400 + 20);
     int unsigned need_ns = wire_ns + 1024 + 2 * 2;
-    int unsigned lead_cycles = (8 * 1024 + 14) / 15;
+    int unsigned lead_cycles = (1024 + 1) / 2;
     $display("remainder: express frames allow HOLD_ADVANCE for a preemptable frame in progress");
     idle_inputs();
     express  = 8'hA0;
@@ -483,6 +486,7 @@ module tb_tx_sel;
                                  int unsigned len, int unsigned window_ns, output int popped_at);
     idle_inputs();
     hold_advance = 16'(advance);
+    hold_wait    = 16'(advance);
     express      = 8'h80;
     sched        = 8'h80;
     close_sched  = 16'd0;
@@ -524,13 +528,13 @@ module tb_tx_sel;
     int unsigned len = 138;
     int          wire_ns = 8 * (len + 20);
     int          windows[2] = '{1280, 4000};
-    int unsigned advances[2] = '{1280, 1275};
+    int unsigned advances[3] = '{1280, 1275, 65535};
     $display("late_hold: a scheduled class is exempt from the remainder allowance only after a full hold lead");
     foreach (windows[v])
     foreach (advances[a]) begin
       int window_ns = windows[v];
       int unsigned advance = advances[a];
-      int unsigned full_lead = (8 * advance + 14) / 15 - 1;
+      int unsigned full_lead = (advance + 1) / 2 - 1;
       int unsigned leads[7] = '{0, 3, 20, full_lead - 1, full_lead, full_lead + 20, full_lead + 20};
       foreach (leads[i]) begin
         int popped_at;
@@ -541,14 +545,14 @@ module tb_tx_sel;
         bit exempt;
         bit drop = i == 6;
 
-        // Find the first window cycle in which hold has been high for HOLD_ADVANCE at 1.875 ns a
+        // Find the first window cycle in which hold has been high for HOLD_ADVANCE at 2 ns a
         // cycle and the head ends by the close. Until then the class waits behind the
         // preemptable frame.
         wanted = -1;
         for (int w = 0; 2 * w < window_ns; w++) begin
           close_at_first_bit = window_ns - 2 * w - 2 * 2;
           held = drop ? w + 1 : leads[i] + w + 1;
-          exempt = 15 * held >= 8 * advance;
+          exempt = 2 * held >= advance;
           needed = wire_ns;
           if (exempt && needed <= close_at_first_bit) begin
             wanted = w;
@@ -574,7 +578,8 @@ module tb_tx_sel;
     $display("random: %0d cycles against the model", n);
     idle_inputs();
     hold_advance = 16'(64 + $urandom % 4000);
-    lead_cycles = (8 * hold_advance + 14) / 15;
+    hold_wait = ($urandom % 2 == 0) ? hold_advance : 16'(64 + $urandom % 4000);
+    lead_cycles = (hold_wait + 1) / 2;
     repeat (n) begin
       step(1);
       gate        = 8'($urandom);
