@@ -183,6 +183,27 @@ reach it.
      - ``tb_top.switch_first_step_margin``, ``tb_top.switch_step_into_lookup``,
        ``tb_top.switch_resync_lead_hold``,
        ``tb_top.switch_carry_hypercycle_start``
+   * - A second forward step past the boundary 1 to 25 input cycles after a
+       first step, a step past the next boundary 1 to 15 cycles after the
+       wrap at which the boundary of a late commit moves, steps that land in
+       the window of another boundary, forward and backward, and drawn pairs
+       of steps around a pending commit checked against the switchover
+       rules
+     - ``tb_top.switch_second_step_carry``, ``tb_top.switch_wrap_late_step``,
+       ``tb_top.switch_land_other_window``, ``tb_top.switch_step_random``,
+       ``tb_gate_unit.carry_after_step``, ``tb_gate_unit.carry_after_wrap``
+   * - A scheduled express frame behind a preemptable frame in a window whose
+       hold rose late, at the end of a resynchronization after a step, a
+       ``BASE_NS`` write and a rise of ``i_ptp_valid``, with an abutting
+       window and with drawn landings, and windows with full hold leads of
+       1,280 to 65,535 ns beside a pending or rejected commit with another
+       ``HOLD_ADVANCE``
+     - ``tb_top.late_hold_step_express``, ``tb_top.late_hold_base_write``,
+       ``tb_top.late_hold_valid_rise``, ``tb_top.late_hold_abutting``,
+       ``tb_top.late_hold_random``, ``tb_top.late_hold_rejected_commit``,
+       ``tb_top.hold_lead_full``, ``tb_top.hold_lead_full_30000``,
+       ``tb_top.hold_lead_full_65535``, ``tb_top.hold_lead_pending_commit``,
+       ``tb_top.hold_lead_rejected_commit``, ``tb_tx_sel.late_hold``
    * - ``BASE_NS`` written while a commit is computed, pending and decided,
        and ``HOLD_ADVANCE`` at or above ``SWITCH_MARGIN``
      - ``tb_top.base_write_pending``, ``tb_top.hold_advance_above_margin``
