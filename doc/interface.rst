@@ -1123,7 +1123,8 @@ rises. A forward step that lands in that stretch before B decides in the first
 output cycle after the step, or in the last cycle ahead of the step where the
 first one after it already holds B. After a rise of ``i_ptp_valid`` into that
 stretch the decision follows once the resynchronization has recomputed the
-start of the hypercycle, at most 10 cycles later. The block needs 528 cycles
+start of the hypercycle, at most 10 cycles later, or at most 16 cycles later
+where the rise took the time past B. The block needs 528 cycles
 after the acceptance to reduce the change time, fetch the first entries of the
 new lists and find their hold leads, so a commit accepted less than 528 cycles
 before that cycle waits for the next boundary. If B is later than the first
@@ -1205,13 +1206,24 @@ later boundary. A rise of ``i_ptp_valid`` carries no commit that is not yet
 decided, so such a commit waits for a later boundary and counts as late.
 
 The boundary B of a commit is fixed in PTP time when the commit is accepted.
-While the commit is pending and not decided, B only moves forward. When the
-time of the output cycles passes the decision point of B without a decision,
-for example because the commit was not yet armed, B moves to the next
-boundary. When the time passes B itself without a switch, by a step that
-carries no commit or a rise of ``i_ptp_valid``, B moves to the end of the
-hypercycle that holds the time, and a time in the window of that boundary is
-decided there as a landing. A backward step never
+The time of the acceptance is the time of the output cycle that follows the
+clock cycle in which the commit is accepted. Where the time is then not valid,
+the outputs are resynchronizing or that output cycle lies within 256 ns of a
+boundary, B is found from the time of the output cycles that follow instead,
+so a backward step within 16 input cycles after the acceptance can then leave B
+one or more hypercycles early. While the commit is pending and not decided, B
+only moves forward. When the time of the output cycles passes the decision
+point of B before the commit is armed, B moves to the next boundary. When the
+time passes B itself without a switch, by a step that carries no commit or a
+rise of ``i_ptp_valid``, B moves to the end of the hypercycle that holds the
+time, and a time in the window of that boundary is decided there as a
+landing. The block takes this move from the recomputed start of the
+hypercycle and waits 5 cycles after it before it decides, so the decision can
+fall up to 4 output cycles after the first cycle of the window where the move
+comes less than 5 cycles before it. For the same reason a forward step
+presented within 17 input cycles after the input cycle in which the time
+passed B without a switch does not carry the commit, which then waits for the
+decision of a later boundary and counts as late. A backward step never
 moves B back, so after a backward step the commit is decided only in the
 window of its own B, however many boundaries of the same position the time
 passes on the way. The window of B is the stretch from position

@@ -80,6 +80,63 @@ module sag_switchover
     end
   end
 
+  // Find the start of the hypercycle that ends at the first boundary whose decision point is at
+  // or after the acceptance, from the start and position of the output cycle after it
+  //
+  // Near a wrap the start may lag or lead the position, so take neither there, nor during a
+  // resynchronization, where the start can still be the one from before a step.
+  localparam logic [29:0] EDGE_NS = 30'd256;
+
+  logic             acc_ok_r;
+  logic             acc_past_r;
+  logic [POS_W-1:0] acc_pos_r;
+  ptp_t             acc_start_r;
+  logic [     30:0] acc_sum_r;
+  logic [     24:0] acc_low_inc_r;
+  logic [     23:0] acc_high_inc_r;
+  ptp_t             acc_d_r;
+  logic             start_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_ok_r   <= 1'b0;
+      acc_past_r <= 1'b0;
+    end else if (i_sw_ready) begin
+      acc_ok_r <= start_ok && i_next_track && !i_next_bnd && !i_resync;
+    end else if (arm_cnt_r == CNT_W'(1)) begin
+      acc_ok_r   <= acc_ok_r && (30'(acc_pos_r) >= EDGE_NS) && (30'(acc_pos_r) < CYCLE30 - EDGE_NS);
+      acc_past_r <= acc_pos_r >= thr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [30:0] less;
+    logic        carry;
+    if (i_sw_ready) begin
+      acc_start_r <= i_cycle_start;
+      acc_pos_r   <= i_next_pos;
+    end
+
+    // Add one hypercycle to the start where the acceptance lies at or after its decision point
+    if (arm_cnt_r == CNT_W'(1)) begin
+      acc_sum_r      <= {1'b0, acc_start_r.ns} + {1'b0, CYCLE30};
+      acc_low_inc_r  <= {1'b0, acc_start_r.sec[23:0]} + 25'd1;
+      acc_high_inc_r <= acc_start_r.sec[47:24] + 24'd1;
+    end
+    if (arm_cnt_r == CNT_W'(2)) begin
+      less  = acc_sum_r - {1'b0, NS_SEC};
+      carry = !less[30];
+      if (!acc_past_r) begin
+        acc_d_r <= acc_start_r;
+      end else begin
+        acc_d_r.ns <= carry ? less[29:0] : acc_sum_r[29:0];
+        acc_d_r.sec[23:0] <= carry ? acc_low_inc_r[23:0] : acc_start_r.sec[23:0];
+        acc_d_r.sec[47:24] <= (carry && acc_low_inc_r[24]) ?
+            acc_high_inc_r : acc_start_r.sec[47:24];
+      end
+    end
+  end
+
   // Find the boundary A = C - m before the change time, m in (0, 8e6], one step per cycle
   logic [29:0] red_r;
   logic [ 2:0] bit_r;
@@ -185,7 +242,6 @@ module sag_switchover
   logic                reached_d_r;
   logic                past_bd_r;
   logic          [1:0] compare_ok_r;
-  logic                start_ok;
 
   assign time_a = '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
   assign time_b = '{sec: {bsec_hi_r, bsec_lo_r}, ns: bns_r};
@@ -211,15 +267,26 @@ module sag_switchover
   // Keep the last compare with D made on a steady start, because the boundary swap falls in the
   // cycles after a wrap, while the start is being updated
   logic past_d_r;
+  logic land_hold_r;
   logic land;
 
+  // A landing holds past_d_r until the start is next recomputed, because the start from before
+  // the step still reads as steady until the snap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      past_d_r <= 1'b0;
-    end else if (start_ok) begin
-      past_d_r <= reached_d_r;
-    end else if (land) begin
-      past_d_r <= 1'b1;
+      past_d_r    <= 1'b0;
+      land_hold_r <= 1'b0;
+    end else begin
+      if (land) begin
+        past_d_r <= 1'b1;
+      end else if (start_ok && !land_hold_r) begin
+        past_d_r <= reached_d_r;
+      end
+      if (land) begin
+        land_hold_r <= 1'b1;
+      end else if (!i_cycle_start_ok || i_sw_ready) begin
+        land_hold_r <= 1'b0;
+      end
     end
   end
 
@@ -344,7 +411,7 @@ module sag_switchover
   // resynchronization. Where the start has passed B_D, D takes that start.
   assign in_window  = i_next_track && (i_next_pos >= thr_r);
   assign tracked    = open && in_window && !i_next_bnd && start_ok && reached_d_r;
-  assign decide     = tracked && armed_r && !cancel;
+  assign decide     = tracked && !past_bd_r && armed_r && !cancel;
 
   // A forward step from before E_D that lands past B_D decides in the cycle before the last
   // one ahead of the step, so that the swap can follow in that last cycle. The outputs of the
@@ -367,9 +434,21 @@ module sag_switchover
   assign catch_up   = open && start_ok && past_bd_r && !carry && !land;
   assign move_on    = open && !armed_r && ((tracked && !past_bd_r) || carry_any || land_any);
 
+  // Start D at the later of A and the start found at the acceptance
+  time_compare_t compare_acc_r;
+  logic          a_wrap;
+  logic          acc_after;
+
+  assign a_wrap    = (csec_r[47:24] == '0) && alo_borrow_r;
+  assign acc_after = acc_ok_r && combine_parts(compare_acc_r);
+
+  always_ff @(posedge i_clk) begin
+    compare_acc_r <= compare_parts(acc_d_r, time_a, 1'b0, a_wrap);
+  end
+
   always_ff @(posedge i_clk) begin
     if (init_d) begin
-      start_d_r <= time_a;
+      start_d_r <= acc_after ? acc_d_r : time_a;
     end else if (catch_up) begin
       start_d_r <= i_cycle_start;
     end else if (move_on) begin
@@ -391,7 +470,7 @@ module sag_switchover
         d_set_r <= 1'b1;
       end
       if (init_d) begin
-        d_wrap_r <= (csec_r[47:24] == '0) && alo_borrow_r;
+        d_wrap_r <= a_wrap && !acc_after;
       end else if (catch_up || move_on) begin
         d_wrap_r <= 1'b0;
       end
@@ -509,6 +588,14 @@ module sag_switchover
 
   // On valid time, never swap before the cycle that holds the boundary
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap && probe_ok_dly_r[1] |-> due_r);
+
+  // On valid time, swap only where the sample compare says the cycle holds the boundary, with the
+  // sample before it still ahead of that boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap && probe_ok_dly_r[1] && $past(
+      probe_ok_dly_r[1]
+  ) |-> due_r && !$past(
+      due_r
+  ));
 
   // The boundary stays put from the decision to the swap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r && $past(

@@ -18,6 +18,10 @@ module tb_gate_unit;
   // The unit treats a commit as ready for decisions of output cycles from this many cycles
   // after the i_sw_ready pulse, while it reduces the change time and fetches the new lists.
   localparam int READY_LAT = 528;
+  // Decision delay after a rise into the window, and the cycles after the time passed the
+  // boundary without a switch in which a step carries no commit
+  localparam int RISE_DECIDE = 10;
+  localparam int NO_CARRY_PASS = 17;
 
   // List kinds
   localparam int K_PLAIN = 0;
@@ -946,6 +950,149 @@ module tb_gate_unit;
     adv(4000);
   endtask
 
+  // Review scenarios: expected boundary and late flag of each switch, from the specification
+  longint rv_exp_b[$];
+  bit     rv_exp_late[$];
+  string  rv_tag[$];
+  longint rv_seen_lo[$];
+  longint rv_seen_hi[$];
+  bit     rv_seen_late[$];
+  int     rv_seen_cyc[$];
+  bit     decided_seen;
+
+  function automatic longint now_t();
+    return t0 + rel_fs / 1_000_000;
+  endfunction
+
+  // Valid time drops for 20 samples, during which the time moves to target, then rises
+  task automatic rv_rise_to(input longint target);
+    gvalid = 1'b0;
+    adv(20);
+    rel_fs += (target - now_t()) * 1_000_000;
+    adv(20);
+    gvalid = 1'b1;
+    win_at.push_back(gc);
+    win_kind.push_back(2);
+  endtask
+
+  // A rise of valid time into the window of the pending boundary plus n hypercycles
+  task automatic scenario_rv_rise_window();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int n = 0; n <= 2; n++) begin
+      for (int v = 0; v < 2; v++) begin
+        step_by(64'sd2_000_000 - now_pos(), 1'b1);
+        adv(100);
+        commit_at(gc, li, 0);
+        bc = next_boundary();
+        adv(700);
+        rv_rise_to(bc + n * CYC - margin + 64'sd300 + v * 64'sd1500);
+        $display("rv_rise_window: n %0d, rise at input %0d to position %0d", n, gc, now_pos());
+        rv_exp_b.push_back(bc + n * CYC);
+        rv_exp_late.push_back(n > 0);
+        rv_tag.push_back($sformatf("rise into window n=%0d v=%0d", n, v));
+        adv_to(5_000);
+        adv(300);
+        ev_cancel[gc] = 1'b1;
+        adv(100);
+        li = 3 - li;
+      end
+    end
+  endtask
+
+  // A rise of valid time past the pending boundary into the middle of the next hypercycle, then
+  // g input cycles later a step past the end of that hypercycle
+  task automatic scenario_rv_step_after_rise();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int g = 1; g <= 24; g++) begin
+      step_by(64'sd2_000_000 - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      bc = next_boundary();
+      adv(700);
+      rv_rise_to(bc + 64'sd3_000_000);
+      adv(g);
+      $display("rv_step_after_rise: gap %0d, step at input %0d", g, gc);
+      step_by(bc + CYC - now_t() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      // A step soon after the time passed the boundary carries nothing, and the cancel below
+      // comes before the next window
+      if (g > NO_CARRY_PASS) begin
+        rv_exp_b.push_back(bc + CYC);
+        rv_exp_late.push_back(1'b1);
+        rv_tag.push_back($sformatf("step %0d after rise", g));
+      end
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A commit accepted in the window of the boundary at its change time, so that its boundary is
+  // the next one, and a backward step to 3 us before the window j input cycles after it
+  task automatic scenario_rv_back_after_accept();
+    int li;
+    longint bc;
+    longint thr;
+    li = 1;
+    thr = CYC - margin;
+    adv(300);
+    for (int j = -6; j <= 24; j += 2) begin
+      step_by((thr + 64'sd1500) - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      bc = next_boundary();
+      adv(j + 6);
+      $display("rv_back_after_accept: j %0d, acceptance at %0d, step at input %0d", j, gc - j - 6,
+               gc);
+      step_by((thr - 64'sd3000) - now_pos(), 1'b1);
+      rv_exp_b.push_back(bc + CYC);
+      rv_exp_late.push_back(1'b1);
+      rv_tag.push_back($sformatf("back step %0d after acceptance", j));
+      adv_to(5000);
+      step_by((thr - 64'sd2000) - now_pos(), 1'b1);
+      adv_to(5000);
+      adv(300);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A change time three hypercycles in the past, and a backward step of two hypercycles j
+  // input cycles after the acceptance
+  task automatic scenario_rv_back_past_change();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int j = -6; j <= 24; j += 3) begin
+      step_by(64'sd2_000_000 - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, -3 * CYC);
+      bc = next_boundary();
+      adv(j + 6);
+      step_by(-2 * CYC, 1'b1);
+      adv(50);
+      rv_exp_b.push_back(bc);
+      rv_exp_late.push_back(1'b1);
+      rv_tag.push_back($sformatf("back 2 hypercycles %0d after acceptance", j));
+      for (int i = 0; i < 3; i++) begin
+        step_by((CYC - margin - 64'sd2000) - now_pos(), 1'b1);
+        adv_to(5000);
+      end
+      adv(300);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "edges";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1147,6 +1294,22 @@ module tb_gate_unit;
         start_time(64'sd80);
         scenario_base_write_no_time();
       end
+      "rv_rise_window": begin
+        start_time(64'sd60);
+        scenario_rv_rise_window();
+      end
+      "rv_step_after_rise": begin
+        start_time(64'sd60);
+        scenario_rv_step_after_rise();
+      end
+      "rv_back_after_accept": begin
+        start_time(-64'sd60);
+        scenario_rv_back_after_accept();
+      end
+      "rv_back_past_change": begin
+        start_time(64'sd40);
+        scenario_rv_back_past_change();
+      end
       default: begin
         $display("RESULT FAIL unknown test %s", test);
         $finish;
@@ -1168,6 +1331,9 @@ module tb_gate_unit;
   longint       m_ctime;
   longint       m_bc;
   longint       m_bd;
+  longint       m_floor;
+  bit           m_rise_dec;
+  int           m_pass_k;
   logic   [7:0] m_sched      [PORTS];
   int           m_swaps;
   int           m_lates;
@@ -1289,6 +1455,24 @@ module tb_gate_unit;
   function automatic bit in_step_window(input int k);
     foreach (win_at[i]) begin
       if (k >= win_at[i] + LEAD - 1 && k < win_at[i] + RECOVER) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check whether output cycle k lies in the resynchronization after a rise of valid time
+  function automatic bit rise_window(input int k);
+    foreach (win_at[i]) begin
+      if (win_kind[i] == 2 && k >= win_at[i] + LEAD - 1 && k < win_at[i] + RECOVER) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check whether the time passed the pending boundary without a switch at most NO_CARRY_PASS
+  // output cycles before cycle k
+  function automatic bit passed_before(input int k);
+    if (k > m_pass_k && k <= m_pass_k + NO_CARRY_PASS) return 1'b1;
+    for (int j = k - 1; j >= k - NO_CARRY_PASS && j > 0; j--) begin
+      if (mf[j] >= m_floor && mf[j-1] < m_floor) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1430,8 +1614,8 @@ module tb_gate_unit;
       longint bb;
       tl = mf[k+1];
       bb = tl + (CYC - posof(tl, b));
-      if (bb < m_bc) bb = m_bc;
-      if (mf[k+2] > bb && (tl < bb - margin || mf[k] < bb - margin)) begin
+      if (bb < m_floor) bb = m_floor;
+      if (mf[k+2] > bb && (tl < bb - margin || mf[k] < bb - margin) && !passed_before(k + 2)) begin
         m_dec  = 1'b1;
         m_kd   = k;
         m_bd   = bb;
@@ -1451,14 +1635,25 @@ module tb_gate_unit;
       pf  = posof(mf[k], b);
       pp  = posof(mf[k-1], b);
       if (pf >= thr && !(pp >= thr && pp <= pf) && !bnd) begin
-        if (mf[k] + (CYC - pf) >= m_ctime) begin
+        if (mf[k] + (CYC - pf) >= m_floor) begin
           m_dec  = 1'b1;
           m_kd   = k;
+          m_rise_dec = rise_window(k);
           m_bd   = mf[k] + (CYC - pf);
           m_late = (mf[k] + (CYC - pf)) > m_bc;
           $display("[%0t] model: decided at cycle %0d, late %0d", $time, k, m_late);
         end
       end
+    end
+
+    // Move the boundary on where the time passes its decision point without a decision
+    if (m_pend && !m_dec && mf[k] >= m_floor - margin) begin
+      longint pf;
+      pf = posof(mf[k], b);
+      if (mf[k] >= m_floor) m_pass_k = k;
+      m_floor = mf[k] + (CYC - pf) + ((pf >= CYC - margin) ? CYC : 0);
+      $display("[%0t] model: boundary moves to %0d s %0d ns at cycle %0d", $time,
+               m_floor / NSEC, m_floor % NSEC, k);
     end
     swap_k = m_dec && k > m_kd && bnd;
     win = m_dec && !swap_k;
@@ -1568,7 +1763,8 @@ module tb_gate_unit;
 
     // Check that no time until close reads unbounded inside a resynchronization, where both
     // read zero once the step is seen and the countdown from before the step shows until then
-    if (skip[k] && !near_safe(k) && in_step_window(k)) begin
+    if (skip[k] && !near_safe(k) && in_step_window(k)
+        && !(m_rise_dec && k >= m_kd && k <= m_kd + RISE_DECIDE)) begin
       for (int p = 0; p < PORTS; p++) begin
         if (close_sched[p] === 16'hFFFF && cs_exp[p] != 16'hFFFF)
           mismatch(k, $sformatf("close_sched[%0d] in a resync", p), close_sched[p], 0);
@@ -1737,6 +1933,22 @@ module tb_gate_unit;
         m_ready_from = cyc + READY_LAT;
         cp = posof(m_ctime, basek[cyc]);
         m_bc = m_ctime + ((cp == 0) ? 0 : CYC - cp);
+
+        // Fix the boundary at the acceptance from the time of the next output cycle
+        m_floor = m_bc;
+        m_pass_k = -1000;
+        if (cyc + 1 - LEAD >= 0 && vq[cyc+1-LEAD] && !in_step_window(cyc + 1)) begin
+          longint ta;
+          longint pa;
+          longint fb;
+          ta = mf[cyc+1];
+          pa = posof(ta, basek[cyc+1]);
+          fb = ta + CYC - pa;
+          if (pa >= CYC - margin) fb += CYC;
+          if (fb > m_floor) m_floor = fb;
+        end
+        $display("[%0t] model: boundary at the acceptance %0d s %0d ns", $time, m_floor / NSEC,
+                 m_floor % NSEC);
         $display("[%0t] commit of list %0d ready at cycle %0d", $time, li, cyc);
       end
       if (ev_cancel.exists(cyc)) begin
@@ -1768,9 +1980,17 @@ module tb_gate_unit;
       if (swap === 1'b1) begin
         swap_seen++;
         dut_swap_cycle = cyc;
+        rv_seen_lo.push_back(mt[cyc]);
+        rv_seen_hi.push_back(mt[cyc+1]);
+        rv_seen_late.push_back(late === 1'b1);
+        rv_seen_cyc.push_back(cyc);
         $display("[%0t] swap seen at cycle %0d", $time, cyc);
       end
       if (late === 1'b1) late_seen++;
+      if (decided === 1'b1 && !decided_seen) begin
+        $display("[%0t] decided seen at cycle %0d", $time, cyc);
+      end
+      decided_seen = (decided === 1'b1);
       if (cyc % 20000 == 0)
         $display("[%0t] cycle %0d, %0d checked, %0d errors", $time, cyc, checked, errors);
 
@@ -1862,6 +2082,44 @@ module tb_gate_unit;
     if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
       $display("change_range expects 7 switches of which 4 late in the model");
       errors++;
+    end
+    // Review check: every switch in the cycle that holds the boundary the specification gives
+    if (rv_exp_b.size() > 0) begin
+      int bad;
+      bad = 0;
+      for (int i = 0; i < rv_exp_b.size(); i++) begin
+        int found;
+        found = -1;
+        foreach (rv_seen_lo[s]) begin
+          if (rv_seen_lo[s] <= rv_exp_b[i] && rv_exp_b[i] < rv_seen_hi[s]) found = s;
+        end
+        if (found < 0) begin
+          bad++;
+          $display("REVIEW MISS %s: expected switch at %0d s %0d ns late %0d, none in that cycle",
+                   rv_tag[i], rv_exp_b[i] / NSEC, rv_exp_b[i] % NSEC, rv_exp_late[i]);
+        end else if (rv_seen_late[found] != rv_exp_late[i]) begin
+          bad++;
+          $display("REVIEW LATE %s: switch at cycle %0d, late %0d, expected %0d", rv_tag[i],
+                   rv_seen_cyc[found], rv_seen_late[found], rv_exp_late[i]);
+        end else begin
+          $display("REVIEW OK %s: switch at cycle %0d late %0d", rv_tag[i], rv_seen_cyc[found],
+                   rv_seen_late[found]);
+        end
+      end
+      foreach (rv_seen_lo[s]) begin
+        bit hit;
+        hit = 0;
+        foreach (rv_exp_b[i]) if (rv_seen_lo[s] <= rv_exp_b[i] && rv_exp_b[i] < rv_seen_hi[s]) hit = 1;
+        if (!hit) begin
+          bad++;
+          $display("REVIEW EXTRA switch at cycle %0d, time %0d s %0d ns to %0d ns, position %0d, late %0d",
+                   rv_seen_cyc[s], rv_seen_lo[s] / NSEC, rv_seen_lo[s] % NSEC,
+                   rv_seen_hi[s] % NSEC, posof(rv_seen_lo[s], base0), rv_seen_late[s]);
+        end
+      end
+      $display("REVIEW %0d expected switches, %0d seen, %0d wrong", rv_exp_b.size(),
+               rv_seen_lo.size(), bad);
+      errors += bad;
     end
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
