@@ -547,6 +547,129 @@ S5 is settled in the specification, and S4 is listed in the known issues.
      - ``tb_top.hold_lead_rejected_commit``,
        ``tb_top.late_hold_rejected_commit``, ``tb_top.hold_lead_pending_commit``
 
+Review of the late-hold and boundary changes
+--------------------------------------------
+
+The wait of a scheduled express class under a late hold and the boundary held
+by a pending commit were reviewed against the specification by reviewers with
+no part in them. Cases were worked by hand and run in copies of the
+top-level, gate and transmission selection unit benches, and their scenarios
+were then added to the suite. Rows T1, T2, B1, B3 and B6 are fixed, T3, T5
+and B5 are settled in the specification, and B2 is stated there and listed in
+the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - T1
+     - The wait took the ``HOLD_ADVANCE`` of the last ``COMMIT`` write. A
+       pending or rejected commit with a larger value kept back and lost the
+       frames of windows with a complete hold lead, and a rejected commit
+       with 0 brought back the overrun behind a fragment.
+     - high
+     - The wait and the allowance take the value of the active lists, and
+       from the decision to the boundary the smaller or the larger of the
+       active and the new value.
+     - ``tb_top.hold_lead_pending_commit``,
+       ``tb_top.hold_lead_rejected_commit``,
+       ``tb_top.late_hold_rejected_commit``
+   * - T2
+     - The wait counted 1.875 ns a cycle against a hold lead in PTP time at
+       the clock's 1.876 ns, so with ``HOLD_ADVANCE`` of 30,000 ns or more a
+       frame with a complete lead waited past ``START_GUARD`` and was
+       withdrawn.
+     - medium
+     - The wait sums the increments of the output cycles, so a complete lead
+       passes in the first cycle of the window.
+     - ``tb_top.hold_lead_full_30000``, ``tb_top.hold_lead_full_65535``,
+       ``tb_tx_sel.late_hold``
+   * - T3
+     - The specification described only windows after a resynchronization
+       as waiting, and did not state what the wait relies on.
+     - medium
+     - Transmission selection states the wait in PTP time, its values and
+       the MAC merge sublayer's hold that it relies on.
+     - specification
+   * - T4
+     - The known issues still listed the late-hold case as open.
+     - low
+     - Removed.
+     - none, documents
+   * - T5
+     - A new value reached the wait one cycle before the allowance.
+     - low
+     - Both take the active value through the same register stage.
+     - ``tb_tx_sel.random``
+   * - T6
+     - The unit bench counted the wait in the RTL's own units and drew
+       ``HOLD_ADVANCE`` only up to 4,063 ns.
+     - medium
+     - The bench counts its own cycle lengths, draws the wait value apart
+       from the allowance, and runs 65,535 ns.
+     - ``tb_tx_sel.late_hold``, ``tb_tx_sel.random``
+   * - B1
+     - A rise of ``i_ptp_valid`` into the window of a later boundary decided
+       in the same cycle as the boundary moved, and switched about 19 cycles
+       later in a cycle that holds no boundary.
+     - high
+     - A decision waits until the boundary has caught up with the time, and
+       an assertion checks every swap on valid time against the samples.
+     - ``tb_gate_unit.rise_into_later_window``
+   * - B2
+     - A forward step 1 to 17 input cycles after a rise of ``i_ptp_valid``
+       past the boundary does not carry the commit.
+     - medium
+     - None. The moved boundary comes from the recomputed start of the
+       hypercycle. The specification states the limit, and it is listed in
+       the known issues.
+     - ``tb_gate_unit.step_after_rise`` checks the stated limit
+   * - B3
+     - The boundary was not fixed at the acceptance. A backward step within
+       8 input cycles after an acceptance in the window, or a change time
+       hypercycles in the past, switched at an earlier boundary.
+     - medium
+     - The boundary starts from the start of the hypercycle at the
+       acceptance, one hypercycle on where the acceptance is past the
+       decision point, except near a boundary or in a resynchronization,
+       which the specification states.
+     - ``tb_gate_unit.back_after_accept``, ``tb_gate_unit.back_past_change``
+   * - B4
+     - The known issues still described the old limits of the carry.
+     - low
+     - Replaced by the limits that remain.
+     - none, documents
+   * - B5
+     - The specification moved the boundary at its decision point whatever
+       the arming, and a decision after a late move could fall up to 4
+       cycles into the window.
+     - low
+     - The specification now says that the boundary moves there only before
+       the commit is armed, and states the 4 cycles.
+     - specification
+   * - B6
+     - After a landing from an earlier hypercycle, the lead and the cap
+       could be cut until the start was recomputed.
+     - low
+     - A landing holds the flag until the start is next recomputed.
+     - ``tb_gate_unit.carry_after_step``, by reading
+   * - B7
+     - Registers of the boundary arithmetic have no reset.
+     - low
+     - None. They are data registers, used only under flags that are reset.
+     - by reading
+   * - B8
+     - The window compare feeds the load enable of the boundary register
+       through two levels of logic.
+     - low
+     - Timed by synthesis and layout, which meet the clock.
+     - ``make pnr``
+
 Review of the FRER plan
 -----------------------
 

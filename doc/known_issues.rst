@@ -67,18 +67,25 @@ Weaknesses
    * - A switch whose boundary falls in a lookup
      - The lookup of the resynchronization starts again on the new lists, so
        the gates and hold keep their state for up to 64 more cycles.
-   * - A step soon after the boundary of a commit moves
-     - A step carries a commit past its boundary only once the block knows
-       that boundary for the time before the step. The boundary moves at a
-       wrap only for a commit accepted too late for the decision point of the
-       hypercycle that ends there, and is known again about 12 cycles after
-       the wrap. After a step it is known again about 18 output cycles after
-       that step reached the outputs. A step whose last cycle ahead lies
-       within these cycles does not carry the commit. Where it lands in the
-       window of another boundary than the known one, the decision follows
-       only once the resynchronization has recomputed the start of the
-       hypercycle, so a boundary within about 10 cycles of the landing is
-       missed. Such a switch waits a hypercycle and counts as late.
+   * - A step soon after the time passes a boundary without a switch
+     - Where a rise of ``i_ptp_valid``, or a step that carries nothing, takes
+       the time past the boundary of a pending commit, the boundary follows
+       the recomputed start of the hypercycle and is used 5 cycles later. A
+       forward step presented within 17 input cycles after that does not
+       carry the commit, which waits a hypercycle and counts as late, and a
+       decision in the window of the moved boundary can come up to 4 cycles
+       after its first cycle. The specification states both. The 17 cycles
+       were measured after a rise of ``i_ptp_valid``
+       (``tb_gate_unit.step_after_rise``), not after a step.
+   * - An acceptance near a boundary or in a resynchronization
+     - The boundary of a commit is found from the time of the output cycle
+       after its acceptance, except where that time is not valid, the outputs
+       are resynchronizing or the cycle lies within 256 ns of a boundary.
+       There it is found from the cycles that follow, so a backward step
+       within 16 input cycles after the acceptance can leave the boundary a
+       hypercycle or more early. The 16 cycles follow from runs of the
+       previous logic, which took every boundary this way, and were not
+       measured on the present one.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can

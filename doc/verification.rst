@@ -192,6 +192,13 @@ reach it.
      - ``tb_top.switch_second_step_carry``, ``tb_top.switch_wrap_late_step``,
        ``tb_top.switch_land_other_window``, ``tb_top.switch_step_random``,
        ``tb_gate_unit.carry_after_step``, ``tb_gate_unit.carry_after_wrap``
+   * - A rise of ``i_ptp_valid`` into the window of a later boundary, a step
+       1 to 24 input cycles after a rise past the boundary, and backward
+       steps soon after an acceptance in the window and after a change time
+       in the past
+     - ``tb_gate_unit.rise_into_later_window``,
+       ``tb_gate_unit.step_after_rise``, ``tb_gate_unit.back_after_accept``,
+       ``tb_gate_unit.back_past_change``
    * - A scheduled express frame behind a preemptable frame in a window whose
        hold rose late, at the end of a resynchronization after a step, a
        ``BASE_NS`` write and a rise of ``i_ptp_valid``, with an abutting

@@ -951,13 +951,13 @@ module tb_gate_unit;
   endtask
 
   // Review scenarios: expected boundary and late flag of each switch, from the specification
-  longint rv_exp_b[$];
-  bit     rv_exp_late[$];
-  string  rv_tag[$];
-  longint rv_seen_lo[$];
-  longint rv_seen_hi[$];
-  bit     rv_seen_late[$];
-  int     rv_seen_cyc[$];
+  longint later_exp_b[$];
+  bit     later_exp_late[$];
+  string  later_tag[$];
+  longint later_seen_lo[$];
+  longint later_seen_hi[$];
+  bit     later_seen_late[$];
+  int     later_seen_cyc[$];
   bit     decided_seen;
 
   function automatic longint now_t();
@@ -965,7 +965,7 @@ module tb_gate_unit;
   endfunction
 
   // Valid time drops for 20 samples, during which the time moves to target, then rises
-  task automatic rv_rise_to(input longint target);
+  task automatic later_rise_to(input longint target);
     gvalid = 1'b0;
     adv(20);
     rel_fs += (target - now_t()) * 1_000_000;
@@ -976,7 +976,7 @@ module tb_gate_unit;
   endtask
 
   // A rise of valid time into the window of the pending boundary plus n hypercycles
-  task automatic scenario_rv_rise_window();
+  task automatic scenario_rise_into_later_window();
     int li;
     longint bc;
     li = 1;
@@ -988,11 +988,11 @@ module tb_gate_unit;
         commit_at(gc, li, 0);
         bc = next_boundary();
         adv(700);
-        rv_rise_to(bc + n * CYC - margin + 64'sd300 + v * 64'sd1500);
-        $display("rv_rise_window: n %0d, rise at input %0d to position %0d", n, gc, now_pos());
-        rv_exp_b.push_back(bc + n * CYC);
-        rv_exp_late.push_back(n > 0);
-        rv_tag.push_back($sformatf("rise into window n=%0d v=%0d", n, v));
+        later_rise_to(bc + n * CYC - margin + 64'sd300 + v * 64'sd1500);
+        $display("rise_into_later_window: n %0d, rise at input %0d to position %0d", n, gc, now_pos());
+        later_exp_b.push_back(bc + n * CYC);
+        later_exp_late.push_back(n > 0);
+        later_tag.push_back($sformatf("rise into window n=%0d v=%0d", n, v));
         adv_to(5_000);
         adv(300);
         ev_cancel[gc] = 1'b1;
@@ -1004,7 +1004,7 @@ module tb_gate_unit;
 
   // A rise of valid time past the pending boundary into the middle of the next hypercycle, then
   // g input cycles later a step past the end of that hypercycle
-  task automatic scenario_rv_step_after_rise();
+  task automatic scenario_step_after_rise();
     int li;
     longint bc;
     li = 1;
@@ -1015,16 +1015,16 @@ module tb_gate_unit;
       commit_at(gc, li, 0);
       bc = next_boundary();
       adv(700);
-      rv_rise_to(bc + 64'sd3_000_000);
+      later_rise_to(bc + 64'sd3_000_000);
       adv(g);
-      $display("rv_step_after_rise: gap %0d, step at input %0d", g, gc);
+      $display("step_after_rise: gap %0d, step at input %0d", g, gc);
       step_by(bc + CYC - now_t() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
       // A step soon after the time passed the boundary carries nothing, and the cancel below
       // comes before the next window
       if (g > NO_CARRY_PASS) begin
-        rv_exp_b.push_back(bc + CYC);
-        rv_exp_late.push_back(1'b1);
-        rv_tag.push_back($sformatf("step %0d after rise", g));
+        later_exp_b.push_back(bc + CYC);
+        later_exp_late.push_back(1'b1);
+        later_tag.push_back($sformatf("step %0d after rise", g));
       end
       adv(400);
       ev_cancel[gc] = 1'b1;
@@ -1035,7 +1035,7 @@ module tb_gate_unit;
 
   // A commit accepted in the window of the boundary at its change time, so that its boundary is
   // the next one, and a backward step to 3 us before the window j input cycles after it
-  task automatic scenario_rv_back_after_accept();
+  task automatic scenario_back_after_accept();
     int li;
     longint bc;
     longint thr;
@@ -1048,12 +1048,12 @@ module tb_gate_unit;
       commit_at(gc, li, 0);
       bc = next_boundary();
       adv(j + 6);
-      $display("rv_back_after_accept: j %0d, acceptance at %0d, step at input %0d", j, gc - j - 6,
+      $display("back_after_accept: j %0d, acceptance at %0d, step at input %0d", j, gc - j - 6,
                gc);
       step_by((thr - 64'sd3000) - now_pos(), 1'b1);
-      rv_exp_b.push_back(bc + CYC);
-      rv_exp_late.push_back(1'b1);
-      rv_tag.push_back($sformatf("back step %0d after acceptance", j));
+      later_exp_b.push_back(bc + CYC);
+      later_exp_late.push_back(1'b1);
+      later_tag.push_back($sformatf("back step %0d after acceptance", j));
       adv_to(5000);
       step_by((thr - 64'sd2000) - now_pos(), 1'b1);
       adv_to(5000);
@@ -1066,7 +1066,7 @@ module tb_gate_unit;
 
   // A change time three hypercycles in the past, and a backward step of two hypercycles j
   // input cycles after the acceptance
-  task automatic scenario_rv_back_past_change();
+  task automatic scenario_back_past_change();
     int li;
     longint bc;
     li = 1;
@@ -1079,9 +1079,9 @@ module tb_gate_unit;
       adv(j + 6);
       step_by(-2 * CYC, 1'b1);
       adv(50);
-      rv_exp_b.push_back(bc);
-      rv_exp_late.push_back(1'b1);
-      rv_tag.push_back($sformatf("back 2 hypercycles %0d after acceptance", j));
+      later_exp_b.push_back(bc);
+      later_exp_late.push_back(1'b1);
+      later_tag.push_back($sformatf("back 2 hypercycles %0d after acceptance", j));
       for (int i = 0; i < 3; i++) begin
         step_by((CYC - margin - 64'sd2000) - now_pos(), 1'b1);
         adv_to(5000);
@@ -1294,21 +1294,21 @@ module tb_gate_unit;
         start_time(64'sd80);
         scenario_base_write_no_time();
       end
-      "rv_rise_window": begin
+      "rise_into_later_window": begin
         start_time(64'sd60);
-        scenario_rv_rise_window();
+        scenario_rise_into_later_window();
       end
-      "rv_step_after_rise": begin
+      "step_after_rise": begin
         start_time(64'sd60);
-        scenario_rv_step_after_rise();
+        scenario_step_after_rise();
       end
-      "rv_back_after_accept": begin
+      "back_after_accept": begin
         start_time(-64'sd60);
-        scenario_rv_back_after_accept();
+        scenario_back_after_accept();
       end
-      "rv_back_past_change": begin
+      "back_past_change": begin
         start_time(64'sd40);
-        scenario_rv_back_past_change();
+        scenario_back_past_change();
       end
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -1980,10 +1980,10 @@ module tb_gate_unit;
       if (swap === 1'b1) begin
         swap_seen++;
         dut_swap_cycle = cyc;
-        rv_seen_lo.push_back(mt[cyc]);
-        rv_seen_hi.push_back(mt[cyc+1]);
-        rv_seen_late.push_back(late === 1'b1);
-        rv_seen_cyc.push_back(cyc);
+        later_seen_lo.push_back(mt[cyc]);
+        later_seen_hi.push_back(mt[cyc+1]);
+        later_seen_late.push_back(late === 1'b1);
+        later_seen_cyc.push_back(cyc);
         $display("[%0t] swap seen at cycle %0d", $time, cyc);
       end
       if (late === 1'b1) late_seen++;
@@ -2084,41 +2084,41 @@ module tb_gate_unit;
       errors++;
     end
     // Review check: every switch in the cycle that holds the boundary the specification gives
-    if (rv_exp_b.size() > 0) begin
+    if (later_exp_b.size() > 0) begin
       int bad;
       bad = 0;
-      for (int i = 0; i < rv_exp_b.size(); i++) begin
+      for (int i = 0; i < later_exp_b.size(); i++) begin
         int found;
         found = -1;
-        foreach (rv_seen_lo[s]) begin
-          if (rv_seen_lo[s] <= rv_exp_b[i] && rv_exp_b[i] < rv_seen_hi[s]) found = s;
+        foreach (later_seen_lo[s]) begin
+          if (later_seen_lo[s] <= later_exp_b[i] && later_exp_b[i] < later_seen_hi[s]) found = s;
         end
         if (found < 0) begin
           bad++;
           $display("REVIEW MISS %s: expected switch at %0d s %0d ns late %0d, none in that cycle",
-                   rv_tag[i], rv_exp_b[i] / NSEC, rv_exp_b[i] % NSEC, rv_exp_late[i]);
-        end else if (rv_seen_late[found] != rv_exp_late[i]) begin
+                   later_tag[i], later_exp_b[i] / NSEC, later_exp_b[i] % NSEC, later_exp_late[i]);
+        end else if (later_seen_late[found] != later_exp_late[i]) begin
           bad++;
-          $display("REVIEW LATE %s: switch at cycle %0d, late %0d, expected %0d", rv_tag[i],
-                   rv_seen_cyc[found], rv_seen_late[found], rv_exp_late[i]);
+          $display("REVIEW LATE %s: switch at cycle %0d, late %0d, expected %0d", later_tag[i],
+                   later_seen_cyc[found], later_seen_late[found], later_exp_late[i]);
         end else begin
-          $display("REVIEW OK %s: switch at cycle %0d late %0d", rv_tag[i], rv_seen_cyc[found],
-                   rv_seen_late[found]);
+          $display("REVIEW OK %s: switch at cycle %0d late %0d", later_tag[i], later_seen_cyc[found],
+                   later_seen_late[found]);
         end
       end
-      foreach (rv_seen_lo[s]) begin
+      foreach (later_seen_lo[s]) begin
         bit hit;
         hit = 0;
-        foreach (rv_exp_b[i]) if (rv_seen_lo[s] <= rv_exp_b[i] && rv_exp_b[i] < rv_seen_hi[s]) hit = 1;
+        foreach (later_exp_b[i]) if (later_seen_lo[s] <= later_exp_b[i] && later_exp_b[i] < later_seen_hi[s]) hit = 1;
         if (!hit) begin
           bad++;
           $display("REVIEW EXTRA switch at cycle %0d, time %0d s %0d ns to %0d ns, position %0d, late %0d",
-                   rv_seen_cyc[s], rv_seen_lo[s] / NSEC, rv_seen_lo[s] % NSEC,
-                   rv_seen_hi[s] % NSEC, posof(rv_seen_lo[s], base0), rv_seen_late[s]);
+                   later_seen_cyc[s], later_seen_lo[s] / NSEC, later_seen_lo[s] % NSEC,
+                   later_seen_hi[s] % NSEC, posof(later_seen_lo[s], base0), later_seen_late[s]);
         end
       end
-      $display("REVIEW %0d expected switches, %0d seen, %0d wrong", rv_exp_b.size(),
-               rv_seen_lo.size(), bad);
+      $display("REVIEW %0d expected switches, %0d seen, %0d wrong", later_exp_b.size(),
+               later_seen_lo.size(), bad);
       errors += bad;
     end
     if (errors == 0) $display("RESULT PASS");
