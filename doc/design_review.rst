@@ -554,9 +554,9 @@ The wait of a scheduled express class under a late hold and the boundary held
 by a pending commit were reviewed against the specification by reviewers with
 no part in them. Cases were worked by hand and run in copies of the
 top-level, gate and transmission selection unit benches, and their scenarios
-were then added to the suite. Rows T1, T2, B1, B3 and B6 are fixed, T3, T5
-and B5 are settled in the specification, and B2 is stated there and listed in
-the known issues.
+were then added to the suite. Rows T1, T2, T3, T4, T6, B1, B3, B4, B5 and B6
+are fixed, B2 is stated in the specification and listed in the known issues,
+and T5, B7 and B8 need no change.
 
 .. list-table::
    :header-rows: 1
@@ -604,8 +604,9 @@ the known issues.
    * - T5
      - A new value reached the wait one cycle before the allowance.
      - low
-     - Both take the active value through the same register stage.
-     - ``tb_tx_sel.random``
+     - None. Both values now change only at a decision and at a switch, and
+       the wait still takes a new value one cycle before the allowance.
+     - by reading
    * - T6
      - The unit bench counted the wait in the RTL's own units and drew
        ``HOLD_ADVANCE`` only up to 4,063 ns.
@@ -657,7 +658,7 @@ the known issues.
        could be cut until the start was recomputed.
      - low
      - A landing holds the flag until the start is next recomputed.
-     - ``tb_gate_unit.carry_after_step``, by reading
+     - by reading, no test aims at it
    * - B7
      - Registers of the boundary arithmetic have no reset.
      - low
