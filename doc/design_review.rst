@@ -474,9 +474,8 @@ The changes that keep the outputs from the last cycle ahead of a step, decide
 a switch inside a resynchronization and add the remainder allowance to the
 express length check were reviewed against the specification by a reviewer
 with no part in them. Cases were worked by hand and run in a copy of the gate
-and transmission selection unit benches. Rows S1 and S3 are fixed, S5 is
-settled in the specification, and S2, S4 and S6 are listed in the known
-issues.
+and transmission selection unit benches. Rows S1, S2, S3 and S6 are fixed,
+S5 is settled in the specification, and S4 is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -504,9 +503,13 @@ issues.
        decision point, or a second step within about 34 ns of a first, does
        not carry the pending commit, which then switches a hypercycle late.
      - low
-     - None. The boundary is not known again until the start of the
-       hypercycle has settled. Listed in the known issues.
-     - a run of the gate unit bench in the review copy, not in the suite
+     - The boundary of a pending commit is held as the commit's own and
+       moves only forward, so a pair of time samples decides from its
+       compares with that boundary and its decision point alone, without
+       waiting for the start of the hypercycle to settle.
+     - ``tb_gate_unit.carry_after_step``, ``tb_gate_unit.carry_after_wrap``,
+       ``tb_top.switch_second_step_carry``, ``tb_top.switch_wrap_late_step``,
+       ``tb_top.switch_land_other_window``, ``tb_top.switch_step_random``
    * - S3
      - A ``BASE_NS`` write before time had ever been valid froze the gates
        at the old default gates and both times until close at zero until
@@ -537,9 +540,136 @@ issues.
        remainder allowance of the active schedule, because the allowance
        takes the value of the last ``COMMIT`` write.
      - low
-     - None. The specification states the value that the check takes, and
-       the case is listed in the known issues.
-     - none, found by reading
+     - The allowance and the wait of a scheduled class under a late hold
+       take the value of the active lists, swapped at the switch, and from
+       the decision to the boundary the larger or the smaller of the active
+       and the new value.
+     - ``tb_top.hold_lead_rejected_commit``,
+       ``tb_top.late_hold_rejected_commit``, ``tb_top.hold_lead_pending_commit``
+
+Review of the late-hold and boundary changes
+--------------------------------------------
+
+The wait of a scheduled express class under a late hold and the boundary held
+by a pending commit were reviewed against the specification by reviewers with
+no part in them. Cases were worked by hand and run in copies of the
+top-level, gate and transmission selection unit benches, and their scenarios
+were then added to the suite. Rows T1, T2, T3, T4, T6, B1, B3, B4, B5 and B6
+are fixed, B2 is stated in the specification and listed in the known issues,
+and T5, B7 and B8 need no change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - T1
+     - The wait took the ``HOLD_ADVANCE`` of the last ``COMMIT`` write. A
+       pending or rejected commit with a larger value kept back and lost the
+       frames of windows with a complete hold lead, and a rejected commit
+       with 0 brought back the overrun behind a fragment.
+     - high
+     - The wait and the allowance take the value of the active lists, and
+       from the decision to the boundary the smaller or the larger of the
+       active and the new value.
+     - ``tb_top.hold_lead_pending_commit``,
+       ``tb_top.hold_lead_rejected_commit``,
+       ``tb_top.late_hold_rejected_commit``
+   * - T2
+     - The wait counted 1.875 ns a cycle against a hold lead in PTP time at
+       the clock's 1.876 ns, so with ``HOLD_ADVANCE`` of 30,000 ns or more a
+       frame with a complete lead waited past ``START_GUARD`` and was
+       withdrawn.
+     - medium
+     - The wait sums the increments of the output cycles, so a complete lead
+       passes in the first cycle of the window.
+     - ``tb_top.hold_lead_full_30000``, ``tb_top.hold_lead_full_65535``,
+       ``tb_tx_sel.late_hold``
+   * - T3
+     - The specification described only windows after a resynchronization
+       as waiting, and did not state what the wait relies on.
+     - medium
+     - Transmission selection states the wait in PTP time, its values and
+       the MAC merge sublayer's hold that it relies on.
+     - specification
+   * - T4
+     - The known issues still listed the late-hold case as open.
+     - low
+     - Removed.
+     - none, documents
+   * - T5
+     - A new value reached the wait one cycle before the allowance.
+     - low
+     - None. Both values now change only at a decision and at a switch, and
+       the wait still takes a new value one cycle before the allowance.
+     - by reading
+   * - T6
+     - The unit bench counted the wait in the RTL's own units and drew
+       ``HOLD_ADVANCE`` only up to 4,063 ns.
+     - medium
+     - The bench counts its own cycle lengths, draws the wait value apart
+       from the allowance, and runs 65,535 ns.
+     - ``tb_tx_sel.late_hold``, ``tb_tx_sel.random``
+   * - B1
+     - A rise of ``i_ptp_valid`` into the window of a later boundary decided
+       in the same cycle as the boundary moved, and switched about 19 cycles
+       later in a cycle that holds no boundary.
+     - high
+     - A decision waits until the boundary has caught up with the time, and
+       an assertion checks every swap on valid time against the samples.
+     - ``tb_gate_unit.rise_into_later_window``
+   * - B2
+     - A forward step 1 to 17 input cycles after a rise of ``i_ptp_valid``
+       past the boundary does not carry the commit.
+     - medium
+     - None. The moved boundary comes from the recomputed start of the
+       hypercycle. The specification states the limit, and it is listed in
+       the known issues.
+     - ``tb_gate_unit.step_after_rise`` checks the stated limit
+   * - B3
+     - The boundary was not fixed at the acceptance. A backward step within
+       8 input cycles after an acceptance in the window, or a change time
+       hypercycles in the past, switched at an earlier boundary.
+     - medium
+     - The boundary starts from the start of the hypercycle at the
+       acceptance, one hypercycle on where the acceptance is past the
+       decision point, except near a boundary or in a resynchronization,
+       which the specification states.
+     - ``tb_gate_unit.back_after_accept``, ``tb_gate_unit.back_past_change``
+   * - B4
+     - The known issues still described the old limits of the carry.
+     - low
+     - Replaced by the limits that remain.
+     - none, documents
+   * - B5
+     - The specification moved the boundary at its decision point whatever
+       the arming, and a decision after a late move could fall up to 4
+       cycles into the window.
+     - low
+     - The specification now says that the boundary moves there only before
+       the commit is armed, and states the 4 cycles.
+     - specification
+   * - B6
+     - After a landing from an earlier hypercycle, the lead and the cap
+       could be cut until the start was recomputed.
+     - low
+     - A landing holds the flag until the start is next recomputed.
+     - by reading, no test aims at it
+   * - B7
+     - Registers of the boundary arithmetic have no reset.
+     - low
+     - None. They are data registers, used only under flags that are reset.
+     - by reading
+   * - B8
+     - The window compare feeds the load enable of the boundary register
+       through two levels of logic.
+     - low
+     - Timed by synthesis and layout, which meet the clock.
+     - ``make pnr``
 
 Review of the FRER plan
 -----------------------

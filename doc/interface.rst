@@ -1123,7 +1123,8 @@ rises. A forward step that lands in that stretch before B decides in the first
 output cycle after the step, or in the last cycle ahead of the step where the
 first one after it already holds B. After a rise of ``i_ptp_valid`` into that
 stretch the decision follows once the resynchronization has recomputed the
-start of the hypercycle, at most 10 cycles later. The block needs 528 cycles
+start of the hypercycle, at most 10 cycles later, or at most 16 cycles later
+where the rise took the time past B. The block needs 528 cycles
 after the acceptance to reduce the change time, fetch the first entries of the
 new lists and find their hold leads, so a commit accepted less than 528 cycles
 before that cycle waits for the next boundary. If B is later than the first
@@ -1204,6 +1205,33 @@ point in the current hypercycle has already passed waits for the decision of a
 later boundary. A rise of ``i_ptp_valid`` carries no commit that is not yet
 decided, so such a commit waits for a later boundary and counts as late.
 
+The boundary B of a commit is fixed in PTP time when the commit is accepted.
+The time of the acceptance is the time of the output cycle that follows the
+clock cycle in which the commit is accepted. Where the time is then not valid,
+the outputs are resynchronizing or that output cycle lies within 256 ns of a
+boundary, B is found from the time of the output cycles that follow instead,
+so a backward step within 16 input cycles after the acceptance can then leave B
+one or more hypercycles early. While the commit is pending and not decided, B
+only moves forward. When the time of the output cycles passes the decision
+point of B before the commit is armed, B moves to the next boundary. When the
+time passes B itself without a switch, by a step that carries no commit or a
+rise of ``i_ptp_valid``, B moves to the end of the hypercycle that holds the
+time, and a time in the window of that boundary is decided there as a
+landing. The block takes this move from the recomputed start of the
+hypercycle and waits 5 cycles after it before it decides, so the decision can
+fall up to 4 output cycles after the first cycle of the window where the move
+comes less than 5 cycles before it. For the same reason a forward step
+presented within 17 input cycles after the input cycle in which the time
+passed B without a switch does not carry the commit, which then waits for the
+decision of a later boundary and counts as late. A backward step never
+moves B back, so after a backward step the commit is decided only in the
+window of its own B, however many boundaries of the same position the time
+passes on the way. The window of B is the stretch from position
+``8,000,000 - SWITCH_MARGIN`` to B in the hypercycle that ends at B, and the
+decision, the landing of a step, the carry and the late flag of the previous
+paragraphs all refer to this B. A switch happens only in the output cycle
+that holds B.
+
 Time and gate execution
 -----------------------
 
@@ -1230,7 +1258,10 @@ freeze the outputs, which follow the rule for no valid time given below.
 Each port resumes its exact gates, hold and times until close when its own
 lookup ends, at most two cycles before ``o_cur_slot_valid`` rises. A
 window that opens less than ``HOLD_ADVANCE`` after a resynchronization ends
-has a shorter hold lead, so a preemptable fragment can delay its frame. The
+has a shorter hold lead. While a preemptable frame is in progress, a
+scheduled express frame there waits until hold has been high for
+``HOLD_ADVANCE``, so it starts late within ``START_GUARD`` or is withdrawn by
+the queue manager. The
 resynchronization ends at most 64 cycles after the step appears at the input,
 or 128 cycles when a switch restarts its lookup, so every edge is back in its
 exact cycle within two slots. ``STATUS.synced``
@@ -1316,13 +1347,29 @@ time is the time until close of cycle k - 1 less the lengths in ns of cycles
 k - 1 and k, so a frame that passes the check ends at or before the close.
 While a preemptable frame is in progress, an express frame can wait for its
 non-preemptable remainder, so the check then needs ``8 * (bytes + 20) +
-HOLD_ADVANCE`` ns instead, with the ``HOLD_ADVANCE`` latched by the last
-``COMMIT`` write, accepted or not. A preemptable frame is in progress in cycle k - 1 when
-``i_mm_pre_busy`` is high in it or a preemptable frame was started in cycle
-k - 1 or k - 2. A scheduled class is exempt while ``o_hold`` is high in cycle
-k - 1, because hold rises ``HOLD_ADVANCE`` ns ahead of its window. The
-highest class that passes starts. A preemptable frame starts when its head was
-valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
+HOLD_ADVANCE`` ns instead. ``HOLD_ADVANCE`` is here the value of the active
+lists, and from the decision of a switch to its boundary the larger of the
+values of the active and the new lists. A preemptable frame is in progress in
+cycle k - 1 when ``i_mm_pre_busy`` is high in it or a preemptable frame was
+started in cycle k - 1 or k - 2.
+
+A scheduled class takes no allowance while ``o_hold`` is high in cycle k - 1.
+Instead, while a preemptable frame is in progress, it does not start until
+hold has been high for ``HOLD_ADVANCE``, here the value of the active lists,
+or from the decision of a switch to its boundary the smaller of the two
+values. With ``o_hold`` high from cycle j through cycle k - 1, that is when
+``t(k) - t(j) >= HOLD_ADVANCE``, where a cycle with a step counts the
+increment that the block takes for it, ``NOMINAL_INC`` rounded down. A window
+with its full hold lead therefore starts its frame as it would without the
+wait. A window whose hold rose later, as after a resynchronization, keeps its
+frame back for at most ``START_GUARD``, after which the queue manager
+withdraws it. The wait relies on the MAC merge sublayer holding a preemptable
+frame from ``HOLD_ADVANCE`` after hold rises, which you must allow for when
+you choose ``HOLD_ADVANCE``. An allowance would not serve here, because
+abutting windows of different streams share one time until close.
+
+The highest class that passes starts. A preemptable frame starts when its
+head was valid, its gate is open, ``o_hold`` is low, ``i_mm_pre_busy`` is low, no
 preemptable frame was started in the two cycles before cycle k and no express
 frame starts in cycle k, highest class first. A preemptable frame needs no
 length check because hold preempts it. A class popped in cycle k - 1 or

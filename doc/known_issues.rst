@@ -67,18 +67,25 @@ Weaknesses
    * - A switch whose boundary falls in a lookup
      - The lookup of the resynchronization starts again on the new lists, so
        the gates and hold keep their state for up to 64 more cycles.
-   * - A step soon after the boundary of a commit moves
-     - A step carries a commit past its boundary only once the block knows
-       that boundary for the time before the step. The boundary moves at a
-       wrap only for a commit accepted too late for the decision point of the
-       hypercycle that ends there, and is known again about 12 cycles after
-       the wrap. After a step it is known again about 18 output cycles after
-       that step reached the outputs. A step whose last cycle ahead lies
-       within these cycles does not carry the commit. Where it lands in the
-       window of another boundary than the known one, the decision follows
-       only once the resynchronization has recomputed the start of the
-       hypercycle, so a boundary within about 10 cycles of the landing is
-       missed. Such a switch waits a hypercycle and counts as late.
+   * - A step soon after the time passes a boundary without a switch
+     - Where a rise of ``i_ptp_valid``, or a step that carries nothing, takes
+       the time past the boundary of a pending commit, the boundary follows
+       the recomputed start of the hypercycle and is used 5 cycles later. A
+       forward step presented within 17 input cycles after that does not
+       carry the commit, which waits a hypercycle and counts as late, and a
+       decision in the window of the moved boundary can come up to 4 cycles
+       after its first cycle. The specification states both. The 17 cycles
+       were measured after a rise of ``i_ptp_valid``
+       (``tb_gate_unit.step_after_rise``), not after a step.
+   * - An acceptance near a boundary or in a resynchronization
+     - The boundary of a commit is found from the time of the output cycle
+       after its acceptance, except where that time is not valid, the outputs
+       are resynchronizing or the cycle lies within 256 ns of a boundary.
+       There it is found from the cycles that follow, so a backward step
+       within 16 input cycles after the acceptance can leave the boundary a
+       hypercycle or more early. The 16 cycles follow from runs of the
+       previous logic, which took every boundary this way, and were not
+       measured on the present one.
    * - Frames accepted before the decision with a window after the boundary
      - The filter answers a frame from the new schedule only from the
        decision on. A frame accepted earlier keeps its old slots, which can
@@ -153,20 +160,6 @@ Weaknesses
        The earlier attempts (commits 363c225 and 9525c82) were stopped after
        80 and 76 minutes. Coverage and the top-level tests, which run every
        test twice between them, must cost less.
-   * - Scheduled express frames under a late hold
-     - The length check gives a scheduled class no allowance for a
-       preemptable remainder while hold is high, because hold rises
-       ``HOLD_ADVANCE`` before its window. Where hold rises inside the
-       window instead, as when a resynchronization ends there, such a frame
-       can wait for a remainder and run past the window's end. This follows
-       from reading the design, and no test aims at it.
-   * - Remainder allowance from a rejected commit
-     - The length check of an express frame behind a preemptable frame adds
-       the ``HOLD_ADVANCE`` of the last ``COMMIT`` write, also of a commit
-       that was rejected, while hold still follows the active list. A
-       rejected commit with a smaller value therefore shrinks the allowance
-       of the active schedule. This follows from reading the design, and no
-       test aims at it.
    * - Remainder allowance with a saturated time until close
      - The check compares the frame's wire time plus ``HOLD_ADVANCE`` with
        the time until close, which saturates at 65,535 ns. With
@@ -195,6 +188,24 @@ Weaknesses
    * - Testbench lint
      - The testbench is linted by slang, but not clean under Verilator
        ``-Wall`` (width and blocking-assignment warnings in test code).
+   * - The wire monitor sizes a window by the frame
+     - The monitor's check of a scheduled start takes the window length
+       from the bytes of the frame that was sent, not from its stream's
+       descriptor, so a frame shorter than its stream's size can fail a
+       start that its window allows. The late-hold tests send full-size
+       frames.
+   * - Fragments at a window opening after a resynchronization
+     - The monitor fails a preemptable fragment on the wire when a window
+       opens, which the specification allows where the window opens less
+       than ``HOLD_ADVANCE`` after a resynchronization ends. The late-hold
+       tests excuse it within two cycles of such openings and check their
+       frames' wire times themselves.
+   * - Two steps 35 or more cycles apart
+     - The specification does not say how a step inside a resynchronization
+       moves the end of that resynchronization. With two steps 37 to 44
+       input cycles apart, the monitor's allowance for an invalid slot and
+       for kept outputs did not follow the block, so
+       ``tb_top.switch_step_random`` draws gaps of at most 30 cycles.
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
    * - Ideal-clock report of ``sag_top``

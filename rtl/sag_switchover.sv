@@ -55,10 +55,6 @@ module sag_switchover
   localparam logic [29:0] NS_SEC = 30'd1_000_000_000;
   localparam logic [29:0] CYCLE30 = 30'd8_000_000;
   localparam int unsigned CNT_W = $clog2(ARM_CYCLES + 1);
-  // Steady cycles of the hypercycle start before a step may decide
-  localparam logic [3:0] SETTLE_CYCLES = 4'd9;
-  // Arm count from which A and the compares of D hold values of this commit
-  localparam int unsigned FRAME_CYCLES = 24;
 
   // Latch the request
   logic                  pend_r;
@@ -81,6 +77,63 @@ module sag_switchover
       early_r    <= i_early;
       late_cfg_r <= i_late;
       sched_r    <= i_sched;
+    end
+  end
+
+  // Find the start of the hypercycle that ends at the first boundary whose decision point is at
+  // or after the acceptance, from the start and position of the output cycle after it
+  //
+  // Near a wrap the start may lag or lead the position, so take neither there, nor during a
+  // resynchronization, where the start can still be the one from before a step.
+  localparam logic [29:0] EDGE_NS = 30'd256;
+
+  logic             acc_ok_r;
+  logic             acc_past_r;
+  logic [POS_W-1:0] acc_pos_r;
+  ptp_t             acc_start_r;
+  logic [     30:0] acc_sum_r;
+  logic [     24:0] acc_low_inc_r;
+  logic [     23:0] acc_high_inc_r;
+  ptp_t             acc_d_r;
+  logic             start_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_ok_r   <= 1'b0;
+      acc_past_r <= 1'b0;
+    end else if (i_sw_ready) begin
+      acc_ok_r <= start_ok && i_next_track && !i_next_bnd && !i_resync;
+    end else if (arm_cnt_r == CNT_W'(1)) begin
+      acc_ok_r   <= acc_ok_r && (30'(acc_pos_r) >= EDGE_NS) && (30'(acc_pos_r) < CYCLE30 - EDGE_NS);
+      acc_past_r <= acc_pos_r >= thr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [30:0] less;
+    logic        carry;
+    if (i_sw_ready) begin
+      acc_start_r <= i_cycle_start;
+      acc_pos_r   <= i_next_pos;
+    end
+
+    // Add one hypercycle to the start where the acceptance lies at or after its decision point
+    if (arm_cnt_r == CNT_W'(1)) begin
+      acc_sum_r      <= {1'b0, acc_start_r.ns} + {1'b0, CYCLE30};
+      acc_low_inc_r  <= {1'b0, acc_start_r.sec[23:0]} + 25'd1;
+      acc_high_inc_r <= acc_start_r.sec[47:24] + 24'd1;
+    end
+    if (arm_cnt_r == CNT_W'(2)) begin
+      less  = acc_sum_r - {1'b0, NS_SEC};
+      carry = !less[30];
+      if (!acc_past_r) begin
+        acc_d_r <= acc_start_r;
+      end else begin
+        acc_d_r.ns <= carry ? less[29:0] : acc_sum_r[29:0];
+        acc_d_r.sec[23:0] <= carry ? acc_low_inc_r[23:0] : acc_start_r.sec[23:0];
+        acc_d_r.sec[47:24] <= (carry && acc_low_inc_r[24]) ?
+            acc_high_inc_r : acc_start_r.sec[47:24];
+      end
     end
   end
 
@@ -176,18 +229,18 @@ module sag_switchover
         || (parts.hi_same && (parts.lo_after || (parts.lo_same && parts.ns_reached)));
   endfunction
 
-  // Compare the start of the current hypercycle with A, B and the start D of the hypercycle
-  // that ends at the pending boundary. An A before time zero wraps, so it counts as passed.
-  // The decision lies far from a boundary, so the start may lag a wrap.
+  // Compare the start of the current hypercycle with D, the start of the hypercycle that ends at
+  // the pending boundary, and with B_D. A D before time zero wraps, so it counts as passed. The
+  // decision lies far from a boundary, so the start may lag a wrap.
   ptp_t                time_a;
   ptp_t                time_b;
   ptp_t                start_d_r;
-  time_compare_t       compare_a_r;
-  time_compare_t       compare_b_r;
+  ptp_t                boundary_r;
+  logic                d_wrap_r;
   time_compare_t       compare_d_r;
-  logic                reached_a_r;
-  logic                reached_b_r;
+  time_compare_t       compare_bd_r;
   logic                reached_d_r;
+  logic                past_bd_r;
   logic          [1:0] compare_ok_r;
 
   assign time_a = '{sec: {asec_hi_r, asec_lo_r}, ns: ans_r};
@@ -195,95 +248,59 @@ module sag_switchover
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      compare_a_r  <= '0;
-      compare_b_r  <= '0;
       compare_d_r  <= '0;
-      reached_a_r  <= 1'b0;
-      reached_b_r  <= 1'b0;
+      compare_bd_r <= '0;
       reached_d_r  <= 1'b0;
+      past_bd_r    <= 1'b0;
       compare_ok_r <= '0;
     end else begin
       compare_ok_r <= {compare_ok_r[0] && i_cycle_start_ok, i_cycle_start_ok};
-      compare_a_r <= compare_parts(
-          i_cycle_start, time_a, 1'b0, (csec_r[47:24] == '0) && alo_borrow_r
-      );
-      compare_b_r <= compare_parts(i_cycle_start, time_b, 1'b0, 1'b0);
-      compare_d_r <= compare_parts(i_cycle_start, start_d_r, 1'b0, 1'b0);
-      reached_a_r <= combine_parts(compare_a_r);
-      reached_b_r <= combine_parts(compare_b_r);
-      reached_d_r <= combine_parts(compare_d_r);
+      compare_d_r  <= compare_parts(i_cycle_start, start_d_r, 1'b0, d_wrap_r);
+      compare_bd_r <= compare_parts(i_cycle_start, boundary_r, 1'b0, 1'b0);
+      reached_d_r  <= combine_parts(compare_d_r);
+      past_bd_r    <= combine_parts(compare_bd_r);
     end
   end
 
-  // Track how long the hypercycle start has been steady
-  //
-  // Keep the last compare with D made on a steady start, because the boundary swap falls in the
-  // cycles after a wrap, while the start is being updated. D stays at A across a wrap from a
-  // start before A, because A lies on a boundary, so pinned_r keeps B_D usable while the start
-  // settles after such a wrap. Only a snap can move D elsewhere, and the tracked position
-  // comes back two cycles after it.
-  logic [3:0] settle_r;
-  logic       settled;
-  logic       past_d_r;
-  logic       pinned_r;
-  logic       track_prev_r;
-  logic       bd_known;
-  logic       land;
+  assign start_ok = compare_ok_r[1] && i_cycle_start_ok;
 
+  // Keep the last compare with D made on a steady start, because the boundary swap falls in the
+  // cycles after a wrap, while the start is being updated
+  logic past_d_r;
+  logic land_hold_r;
+  logic land;
+
+  // A landing holds past_d_r until the start is next recomputed, because the start from before
+  // the step still reads as steady until the snap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_r     <= '0;
-      past_d_r     <= 1'b0;
-      pinned_r     <= 1'b0;
-      track_prev_r <= 1'b0;
+      past_d_r    <= 1'b0;
+      land_hold_r <= 1'b0;
     end else begin
-      if (!i_cycle_start_ok) begin
-        settle_r <= '0;
-      end else if (settle_r != SETTLE_CYCLES) begin
-        settle_r <= settle_r + 4'd1;
-      end
-      if (compare_ok_r[1] && i_cycle_start_ok) begin
-        past_d_r <= reached_d_r;
-      end else if (land) begin
+      if (land) begin
         past_d_r <= 1'b1;
+      end else if (start_ok && !land_hold_r) begin
+        past_d_r <= reached_d_r;
       end
-      track_prev_r <= i_next_track;
-      if (i_next_track && !track_prev_r) begin
-        pinned_r <= 1'b0;
-      end else if (settled && compare_ok_r[1] && i_cycle_start_ok) begin
-        pinned_r <= !reached_a_r;
+      if (land) begin
+        land_hold_r <= 1'b1;
+      end else if (!i_cycle_start_ok || i_sw_ready) begin
+        land_hold_r <= 1'b0;
       end
     end
   end
 
-  assign settled  = settle_r == SETTLE_CYCLES;
-  assign bd_known = settled || pinned_r;
-
-  // Follow D until the decision, then freeze it
-  //
-  // D is the later of the current hypercycle start and A, so B_D = D + 8 ms is the boundary at
-  // which the pending commit switches.
-  logic        dec_any;
+  // Add one hypercycle to D for B_D, and the decision point to D for E_D = B_D - margin, in two
+  // stages
   logic [30:0] boundary_sum_r;
   logic [23:0] boundary_low_r;
   logic [24:0] boundary_low_inc_r;
   logic [23:0] boundary_high_r;
   logic [23:0] boundary_high_inc_r;
-  ptp_t        boundary_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!dec_r && compare_ok_r[1] && i_cycle_start_ok) begin
-      if (reached_a_r) begin
-        start_d_r <= i_cycle_start;
-      end else begin
-        start_d_r <= time_a;
-      end
-    end
-  end
-
-  // Add one hypercycle to D, and the decision point to D for E_D = B_D - margin, in two stages
   logic [30:0] dpoint_sum_r;
+  logic        dpoint_wrap_r;
   ptp_t        dpoint_r;
+  logic        dpoint_wrapped_r;
 
   always_ff @(posedge i_clk) begin
     logic [30:0] boundary_less;
@@ -292,6 +309,7 @@ module sag_switchover
     logic        dpoint_carry;
     boundary_sum_r      <= {1'b0, start_d_r.ns} + {1'b0, CYCLE30};
     dpoint_sum_r        <= {1'b0, start_d_r.ns} + {8'd0, thr_r};
+    dpoint_wrap_r       <= d_wrap_r;
     boundary_low_r      <= start_d_r.sec[23:0];
     boundary_low_inc_r  <= {1'b0, start_d_r.sec[23:0]} + 25'd1;
     boundary_high_r     <= start_d_r.sec[47:24];
@@ -308,11 +326,13 @@ module sag_switchover
     dpoint_r.sec[23:0] <= dpoint_carry ? boundary_low_inc_r[23:0] : boundary_low_r;
     dpoint_r.sec[47:24] <= (dpoint_carry && boundary_low_inc_r[24]) ?
         boundary_high_inc_r : boundary_high_r;
+    dpoint_wrapped_r <= dpoint_wrap_r && !dpoint_carry;
   end
 
-  // Compare every valid time sample with B_D and E_D
+  // Compare every valid time sample with D, E_D and B_D
   //
   // The sample compared here holds at the outputs three cycles after due_next_r is set from it.
+  time_compare_t       compare_start_r;
   time_compare_t       compare_sample_r;
   time_compare_t       compare_dpoint_r;
   logic                probe_ok_r;
@@ -320,8 +340,8 @@ module sag_switchover
   logic                due_next_r;
   logic                due_r;
   logic                in_margin_next_r;
-  logic                before_next_r;
-  logic                before_last_r;
+  logic          [2:0] in_d_r;
+  logic          [1:0] before_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,86 +350,141 @@ module sag_switchover
       due_next_r       <= 1'b0;
       due_r            <= 1'b0;
       in_margin_next_r <= 1'b0;
-      before_next_r    <= 1'b0;
-      before_last_r    <= 1'b0;
+      in_d_r           <= '0;
+      before_r         <= '0;
     end else begin
       probe_ok_r       <= i_probe_valid;
       probe_ok_dly_r   <= {probe_ok_dly_r[0], probe_ok_r};
       due_next_r       <= probe_ok_r && combine_parts(compare_sample_r);
       due_r            <= due_next_r;
       in_margin_next_r <= probe_ok_r && combine_parts(compare_dpoint_r);
-      before_next_r    <= probe_ok_r && !combine_parts(compare_dpoint_r);
-      before_last_r    <= before_next_r;
+      in_d_r           <= {in_d_r[1:0], probe_ok_r && combine_parts(compare_start_r)};
+      before_r         <= {before_r[0], probe_ok_r && !combine_parts(compare_dpoint_r)};
     end
   end
 
   always_ff @(posedge i_clk) begin
+    compare_start_r  <= compare_parts(i_probe_time, start_d_r, 1'b0, d_wrap_r);
     compare_sample_r <= compare_parts(i_probe_time, boundary_r, 1'b1, 1'b0);
-    compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, 1'b0);
-  end
-
-  // Keep the two compares of consecutive samples with E_D usable together
-  //
-  // Any D at or after A on a boundary is the right one for a time in its hypercycle, so two
-  // consecutive samples that pass E_D and not B_D cross the decision point of the switch,
-  // also after a step and before the resynchronization has recomputed the start. They need
-  // the same D, which dpoint_same_r checks, and a D computed for this commit (frame_ok_r).
-  // The late flag of that D comes with it, as D at or after B, which is D other than A.
-  ptp_t       dpoint_prev_r;
-  logic       dpoint_same_r;
-  logic       dpoint_same_dly_r;
-  logic [3:0] d_late_r;
-  logic       frame_ok_r;
-
-  always_ff @(posedge i_clk) begin
-    dpoint_prev_r     <= dpoint_r;
-    dpoint_same_r     <= dpoint_r == dpoint_prev_r;
-    dpoint_same_dly_r <= dpoint_same_r;
-    d_late_r          <= {d_late_r[2:0], start_d_r != time_a};
+    compare_dpoint_r <= compare_parts(i_probe_time, dpoint_r, 1'b0, dpoint_wrapped_r);
   end
 
   // Decide and swap for the next output cycle
-  logic             in_window;
-  logic             missed_r;
-  logic [POS_W-1:0] last_pos_r;
-  logic             decide;
-  logic             jump_ok;
-  logic             carry;
-  logic             crossing;
-  logic             cross_r;
-  logic             cross_late_r;
-  logic             cross_next_r;
-  logic             land_bnd;
-  logic             bnd_swap;
-  logic             swap;
-  logic             cancel;
+  logic                in_window;
+  logic                tracked;
+  logic                crossing;
+  logic                cross_r;
+  logic                cross_next_r;
+  logic                land_bnd;
+  logic                land_any;
+  logic                carry_any;
+  logic                decide;
+  logic                carry;
+  logic                dec_any;
+  logic                carry_lead;
+  logic                open;
+  logic                catch_up;
+  logic                move_on;
+  logic                init_d;
+  logic                d_set_r;
+  logic                d_late_r;
+  time_compare_t       compare_late_r;
+  logic          [2:0] d_age_r;
+  logic                d_steady;
+  logic                bnd_swap;
+  logic                swap;
+  logic                cancel;
 
-  // Decide in the first output cycle whose position lies in the window, also inside a
-  // resynchronization. A commit that is not armed in that cycle has missed the decision point
-  // and waits for a later boundary, until the position leaves the window or moves back. The
-  // compare of the hypercycle start may not be ready in that cycle after a snap, so the
-  // decision waits for it.
-  assign in_window = i_next_track && (i_next_pos >= thr_r);
-  assign cancel = i_sw_cancel && pend_r && !dec_r;
-  assign decide     = armed_r && !dec_r && !cancel && in_window && !missed_r && !i_next_bnd
-      && compare_ok_r[1] && i_cycle_start_ok && reached_a_r;
+  // Hold D as the commit's own, and move it only forward
+  //
+  // D is set to A once A is known. While the commit is pending and undecided, D moves on by one
+  // hypercycle where the time passes E_D without a decision, and to the current hypercycle start
+  // where that start has passed B_D. Every use of D waits five cycles after D changes, because
+  // the compares of a pair of samples at cycle X use D from X-5 to X-3, and both must meet the
+  // same D.
+  assign init_d     = pend_r && (arm_cnt_r == CNT_W'(13));
+  assign d_steady   = d_set_r && (d_age_r >= 3'd5);
+  assign open       = pend_r && d_steady && !dec_r;
+  assign cancel     = i_sw_cancel && pend_r && !dec_r;
 
-  // A forward step from before the decision point that lands past B_D decides in the cycle
-  // before the last one ahead of the step, so that the swap can follow in that last cycle. The
-  // sample before the step must lie before E_D, compared with the same D, and D must be known
-  // for it, also while the start is updated after a wrap from before A.
-  assign jump_ok = armed_r && !dec_r && !cancel && i_jump_next && i_next_exact && bd_known
-      && before_last_r && dpoint_same_dly_r;
-  assign carry = jump_ok && due_next_r;
+  // Decide in the first output cycle whose position lies in the window of B_D, also inside a
+  // resynchronization. Where the start has passed B_D, D takes that start.
+  assign in_window  = i_next_track && (i_next_pos >= thr_r);
+  assign tracked    = open && in_window && !i_next_bnd && start_ok && reached_d_r;
+  assign decide     = tracked && !past_bd_r && armed_r && !cancel;
+
+  // A forward step from before E_D that lands past B_D decides in the cycle before the last
+  // one ahead of the step, so that the swap can follow in that last cycle. The outputs of the
+  // decision cycle take the lead and the cap only where its sample lies at or after D.
+  assign carry_any  = open && i_jump_next && before_r[1] && due_next_r;
+  assign carry      = carry_any && armed_r && !cancel;
+  assign carry_lead = carry && in_d_r[2] && !i_next_bnd;
 
   // Time samples that cross E_D decide in the output cycle of the sample at E_D, or in the one
   // before it where that one already holds B_D. This takes a step that lands in the window,
   // and a crossing inside a resynchronization, in their exact cycle.
-  assign crossing = frame_ok_r && dpoint_same_dly_r && in_margin_next_r && before_last_r
-      && !due_next_r;
-  assign land_bnd = cross_r && due_next_r;
-  assign land = armed_r && !dec_r && !cancel && (land_bnd || cross_next_r);
-  assign dec_any = decide || carry || land;
+  assign crossing   = open && in_margin_next_r && before_r[1] && !due_next_r;
+  assign land_bnd   = cross_r && due_next_r;
+  assign land_any   = open && (land_bnd || cross_next_r);
+  assign land       = land_any && armed_r && !cancel;
+  assign dec_any    = decide || carry || land;
+
+  // Move D on where the time passes E_D before the commit is armed, and catch up with a start
+  // past B_D
+  assign catch_up   = open && start_ok && past_bd_r && !carry && !land;
+  assign move_on    = open && !armed_r && ((tracked && !past_bd_r) || carry_any || land_any);
+
+  // Start D at the later of A and the start found at the acceptance
+  time_compare_t compare_acc_r;
+  logic          a_wrap;
+  logic          acc_after;
+
+  assign a_wrap    = (csec_r[47:24] == '0) && alo_borrow_r;
+  assign acc_after = acc_ok_r && combine_parts(compare_acc_r);
+
+  always_ff @(posedge i_clk) begin
+    compare_acc_r <= compare_parts(acc_d_r, time_a, 1'b0, a_wrap);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (init_d) begin
+      start_d_r <= acc_after ? acc_d_r : time_a;
+    end else if (catch_up) begin
+      start_d_r <= i_cycle_start;
+    end else if (move_on) begin
+      start_d_r <= boundary_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_set_r        <= 1'b0;
+      d_wrap_r       <= 1'b0;
+      compare_late_r <= '0;
+      d_late_r       <= 1'b0;
+      d_age_r        <= '0;
+    end else begin
+      if (i_sw_ready) begin
+        d_set_r <= 1'b0;
+      end else if (init_d) begin
+        d_set_r <= 1'b1;
+      end
+      if (init_d) begin
+        d_wrap_r <= a_wrap && !acc_after;
+      end else if (catch_up || move_on) begin
+        d_wrap_r <= 1'b0;
+      end
+
+      // Mark the switch late where D lies at or after B, the first boundary at or after C
+      compare_late_r <= compare_parts(start_d_r, time_b, 1'b0, 1'b0);
+      d_late_r <= !d_wrap_r && combine_parts(compare_late_r);
+      if (init_d || catch_up || move_on) begin
+        d_age_r <= '0;
+      end else if (d_age_r != 3'd7) begin
+        d_age_r <= d_age_r + 3'd1;
+      end
+    end
+  end
 
   // Swap in the output cycle that holds B_D. On exact time this is a boundary cycle, and the
   // executors move to entry 0 of the new lists. Elsewhere due_r finds the cycle from the time
@@ -431,10 +506,8 @@ module sag_switchover
       dec_r        <= 1'b0;
       late_r       <= 1'b0;
       arm_cnt_r    <= '0;
-      missed_r     <= 1'b0;
       cross_r      <= 1'b0;
       cross_next_r <= 1'b0;
-      frame_ok_r   <= 1'b0;
       o_reseek     <= 1'b0;
     end else begin
       o_reseek <= swap && !bnd_swap && (i_lookup || !i_resync);
@@ -456,47 +529,13 @@ module sag_switchover
         dec_r <= 1'b0;
       end else if (dec_any) begin
         dec_r  <= 1'b1;
-        late_r <= (decide || carry) ? reached_b_r : cross_late_r;
-      end
-
-      // Follow the window of the tracked position
-      if (i_next_track) begin
-        if (!in_window) begin
-          missed_r <= 1'b0;
-        end else if (i_next_pos < last_pos_r) begin
-          missed_r <= !armed_r;
-        end else if (!armed_r) begin
-          missed_r <= 1'b1;
-        end
-      end
-
-      // Mark a commit missed where samples cross E_D before it is armed. This also covers a
-      // step into the window, which is not tracked until the snap.
-      if (!armed_r && (land_bnd || cross_next_r)) begin
-        missed_r <= 1'b1;
+        late_r <= d_late_r || catch_up;
       end
 
       // Follow a crossing of E_D to the output cycle of its sample, or to the one before it
       // where the sample after it passes B_D
       cross_r      <= crossing;
       cross_next_r <= cross_r && !due_next_r;
-      if (crossing) begin
-        cross_late_r <= d_late_r[3];
-      end
-      if (i_sw_ready) begin
-        frame_ok_r <= 1'b0;
-      end else if (pend_r && (arm_cnt_r >= CNT_W'(FRAME_CYCLES)) && bd_known && compare_ok_r[1]
-          && i_cycle_start_ok) begin
-        frame_ok_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_pos_r <= '0;
-    end else if (i_next_track) begin
-      last_pos_r <= i_next_pos;
     end
   end
 
@@ -507,7 +546,7 @@ module sag_switchover
 
   // Apply the lead and the cap only in the hypercycle that ends at B_D, because after a large
   // backward step the current hypercycle ends earlier
-  assign o_next_decided = dec_any || (dec_r && !swap && past_d_r);
+  assign o_next_decided = decide || carry_lead || land || (dec_r && !swap && past_d_r);
   assign o_next_swap    = swap;
 
   // A swap away from the boundary leaves the outputs to the lookup
@@ -549,6 +588,14 @@ module sag_switchover
 
   // On valid time, never swap before the cycle that holds the boundary
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap && probe_ok_dly_r[1] |-> due_r);
+
+  // On valid time, swap only where the sample compare says the cycle holds the boundary, with the
+  // sample before it still ahead of that boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap && probe_ok_dly_r[1] && $past(
+      probe_ok_dly_r[1]
+  ) |-> due_r && !$past(
+      due_r
+  ));
 
   // The boundary stays put from the decision to the swap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r && $past(

@@ -15,6 +15,7 @@ module sag_tx_sel
     input logic [ 7:0] i_sched,
     input logic [ 7:0] i_express,
     input logic [15:0] i_hold_advance,
+    input logic [15:0] i_hold_wait,
 
     // Queue heads
     input  logic [7:0]              i_q_valid,
@@ -47,6 +48,24 @@ module sag_tx_sel
     end
   end
 
+  // Time for which hold has been high, from the start of the cycle in which it rose to the end
+  // of this cycle. The cycle timer gives each cycle's increment, and the nominal one in a cycle
+  // with a step, so a step adds no time. The sum stops once its top bit is set.
+  logic [16:0] held_r;
+  logic        held_long;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (!i_hold) begin
+      held_r <= 17'(i_next_inc);
+    end else if (!held_r[16]) begin
+      held_r <= held_r + 17'(i_next_inc);
+    end
+  end
+
+  assign held_long = i_hold && (held_r >= 17'(i_hold_wait));
+
   // Carry the time until close into the cycle of the pop. The cycle timer gives the length of
   // the output cycle after next, so one register aligns it with the current cycle.
   logic [ 7:0] inc_r;
@@ -74,6 +93,7 @@ module sag_tx_sel
   logic [7:0] fits;
   logic [7:0] fits_wait;
   logic [7:0] remainder;
+  logic [7:0] hold_short;
   logic       pre_on_wire;
   logic [7:0] exp_ready;
   logic [7:0] pre_ready;
@@ -99,9 +119,15 @@ module sag_tx_sel
   end
 
   // A preemptable frame in progress can send its remainder ahead of an express frame. Hold
-  // stops that for the scheduled classes, because it rises HOLD_ADVANCE ahead of their window.
+  // stops that for the scheduled classes, which wait below until it has been high that long.
   assign pre_on_wire = i_mm_pre_busy || (pop_r != '0 && !express_r) || pre_started_r;
   assign remainder = {8{pre_on_wire}} & ~({8{i_hold}} & i_sched);
+
+  // Keep a scheduled class back behind a preemptable frame until hold has been high for
+  // HOLD_ADVANCE. Abutting windows share one time until close, so an allowance would not keep a
+  // delayed frame out of the next stream's window. A frame kept back past START_GUARD is
+  // withdrawn by the queue manager.
+  assign hold_short = {8{pre_on_wire && i_hold && !held_long}} & i_sched;
 
   // A class popped in this or the previous cycle still shows its old head. Each channel waits
   // two cycles after its own pop, because the MAC merge sublayer may raise busy only then.
@@ -109,7 +135,7 @@ module sag_tx_sel
   assign exp_free = !i_mm_exp_busy && !express_r && !exp_started_r;
   assign pre_free = !i_hold && !i_mm_pre_busy && !(pop_r != '0 && !express_r) && !pre_started_r;
 
-  assign exp_ready = head_valid_r & fresh & i_gate & i_express & {8{exp_free}}
+  assign exp_ready = head_valid_r & fresh & i_gate & i_express & {8{exp_free}} & ~hold_short
       & ((remainder & fits_wait) | (~remainder & fits));
   assign pre_ready = head_valid_r & fresh & i_gate & ~i_express & {8{pre_free}};
 

@@ -18,6 +18,10 @@ module tb_gate_unit;
   // The unit treats a commit as ready for decisions of output cycles from this many cycles
   // after the i_sw_ready pulse, while it reduces the change time and fetches the new lists.
   localparam int READY_LAT = 528;
+  // Decision delay after a rise into the window, and the cycles after the time passed the
+  // boundary without a switch in which a step carries no commit
+  localparam int RISE_DECIDE = 10;
+  localparam int NO_CARRY_PASS = 17;
 
   // List kinds
   localparam int K_PLAIN = 0;
@@ -187,6 +191,7 @@ module tb_gate_unit;
   longint ev_base        [int];
   int     win_at         [   $];
   int     win_kind       [   $];
+  bit     step_after     [int];
   int     steps_expected;
   int     safe_expected;
 
@@ -519,6 +524,9 @@ module tb_gate_unit;
         skip_stat[k] = 1'b1;
       end
     end
+    // First output cycle after each time step
+    foreach (win_at[i]) if (win_kind[i] == 1) step_after[win_at[i]+LEAD] = 1'b1;
+
     // Freeze windows, from the last output cycle ahead of a step or valid rise, or the cycle
     // after the setup phase of a BASE_NS write
     foreach (win_at[i]) begin
@@ -629,6 +637,10 @@ module tb_gate_unit;
   endtask
 
   bit do_base;
+
+  // Check the decision, the switch and the late flag in every output cycle, also inside a
+  // resynchronization
+  bit strict_switch;
   longint first_ctime = -64'sd5;
 
   // Common first switch, head of the first list, jump to its tail and the second switch
@@ -873,6 +885,60 @@ module tb_gate_unit;
     adv(200);
   endtask
 
+  // A small step 2 to 3 ms into the hypercycle that ends at the boundary of a pending commit,
+  // then g input cycles later a step to 0.2 to 9 us past that boundary, for g from 1 to 26.
+  // Each commit is cancelled at the end, which a switched commit ignores.
+  int carries_expected;
+
+  task automatic scenario_carry_after_step();
+    int     li;
+    longint first;
+    li = 1;
+    adv(300);
+    for (int g = 1; g <= 26; g++) begin
+      step_by(64'sd2_000_000 + longint'($urandom_range(0, 1_000_000)) - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      adv(600);
+      first = (g % 3 == 2) ? -64'sd1000 : 64'sd1000;
+      $display("carry_after_step: gap %0d, first step %0d ns at input %0d", g, first, gc);
+      step_by(first, 1'b1);
+      adv(g);
+      step_by(CYC - now_pos() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      carries_expected++;
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A commit accepted too late for the decision point of the boundary ahead, so that its
+  // boundary moves at the wrap, then g input cycles after the first sample past that boundary
+  // a step to 0.2 to 9 us past the next one, for g from 1 to 16
+  task automatic scenario_carry_after_wrap();
+    int     li;
+    longint thr;
+    li  = 1;
+    thr = CYC - margin;
+    adv(300);
+    for (int g = 1; g <= 16; g++) begin
+      step_by((thr - 64'sd1500) - now_pos(), 1'b1);
+      adv_to(thr - 64'sd560);
+      commit_at(gc, li, 0);
+      while (now_pos() < thr) adv(1);
+      while (now_pos() >= thr) adv(1);
+      $display("carry_after_wrap: gap %0d, first sample past the boundary at input %0d", g, gc);
+      adv(g);
+      step_by(CYC - now_pos() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      carries_expected++;
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
   // BASE_NS written and every default gate changed while time has never been valid
   int dflt_flip_at = -1;
 
@@ -882,6 +948,149 @@ module tb_gate_unit;
     ev_base[1000] = base_now;
     dflt_flip_at = 1500;
     adv(4000);
+  endtask
+
+  // Review scenarios: expected boundary and late flag of each switch, from the specification
+  longint later_exp_b[$];
+  bit     later_exp_late[$];
+  string  later_tag[$];
+  longint later_seen_lo[$];
+  longint later_seen_hi[$];
+  bit     later_seen_late[$];
+  int     later_seen_cyc[$];
+  bit     decided_seen;
+
+  function automatic longint now_t();
+    return t0 + rel_fs / 1_000_000;
+  endfunction
+
+  // Valid time drops for 20 samples, during which the time moves to target, then rises
+  task automatic later_rise_to(input longint target);
+    gvalid = 1'b0;
+    adv(20);
+    rel_fs += (target - now_t()) * 1_000_000;
+    adv(20);
+    gvalid = 1'b1;
+    win_at.push_back(gc);
+    win_kind.push_back(2);
+  endtask
+
+  // A rise of valid time into the window of the pending boundary plus n hypercycles
+  task automatic scenario_rise_into_later_window();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int n = 0; n <= 2; n++) begin
+      for (int v = 0; v < 2; v++) begin
+        step_by(64'sd2_000_000 - now_pos(), 1'b1);
+        adv(100);
+        commit_at(gc, li, 0);
+        bc = next_boundary();
+        adv(700);
+        later_rise_to(bc + n * CYC - margin + 64'sd300 + v * 64'sd1500);
+        $display("rise_into_later_window: n %0d, rise at input %0d to position %0d", n, gc, now_pos());
+        later_exp_b.push_back(bc + n * CYC);
+        later_exp_late.push_back(n > 0);
+        later_tag.push_back($sformatf("rise into window n=%0d v=%0d", n, v));
+        adv_to(5_000);
+        adv(300);
+        ev_cancel[gc] = 1'b1;
+        adv(100);
+        li = 3 - li;
+      end
+    end
+  endtask
+
+  // A rise of valid time past the pending boundary into the middle of the next hypercycle, then
+  // g input cycles later a step past the end of that hypercycle
+  task automatic scenario_step_after_rise();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int g = 1; g <= 24; g++) begin
+      step_by(64'sd2_000_000 - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      bc = next_boundary();
+      adv(700);
+      later_rise_to(bc + 64'sd3_000_000);
+      adv(g);
+      $display("step_after_rise: gap %0d, step at input %0d", g, gc);
+      step_by(bc + CYC - now_t() + 64'sd200 + longint'($urandom_range(0, 8800)), 1'b1);
+      // A step soon after the time passed the boundary carries nothing, and the cancel below
+      // comes before the next window
+      if (g > NO_CARRY_PASS) begin
+        later_exp_b.push_back(bc + CYC);
+        later_exp_late.push_back(1'b1);
+        later_tag.push_back($sformatf("step %0d after rise", g));
+      end
+      adv(400);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A commit accepted in the window of the boundary at its change time, so that its boundary is
+  // the next one, and a backward step to 3 us before the window j input cycles after it
+  task automatic scenario_back_after_accept();
+    int li;
+    longint bc;
+    longint thr;
+    li = 1;
+    thr = CYC - margin;
+    adv(300);
+    for (int j = -6; j <= 24; j += 2) begin
+      step_by((thr + 64'sd1500) - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, 0);
+      bc = next_boundary();
+      adv(j + 6);
+      $display("back_after_accept: j %0d, acceptance at %0d, step at input %0d", j, gc - j - 6,
+               gc);
+      step_by((thr - 64'sd3000) - now_pos(), 1'b1);
+      later_exp_b.push_back(bc + CYC);
+      later_exp_late.push_back(1'b1);
+      later_tag.push_back($sformatf("back step %0d after acceptance", j));
+      adv_to(5000);
+      step_by((thr - 64'sd2000) - now_pos(), 1'b1);
+      adv_to(5000);
+      adv(300);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
+  endtask
+
+  // A change time three hypercycles in the past, and a backward step of two hypercycles j
+  // input cycles after the acceptance
+  task automatic scenario_back_past_change();
+    int li;
+    longint bc;
+    li = 1;
+    adv(300);
+    for (int j = -6; j <= 24; j += 3) begin
+      step_by(64'sd2_000_000 - now_pos(), 1'b1);
+      adv(100);
+      commit_at(gc, li, -3 * CYC);
+      bc = next_boundary();
+      adv(j + 6);
+      step_by(-2 * CYC, 1'b1);
+      adv(50);
+      later_exp_b.push_back(bc);
+      later_exp_late.push_back(1'b1);
+      later_tag.push_back($sformatf("back 2 hypercycles %0d after acceptance", j));
+      for (int i = 0; i < 3; i++) begin
+        step_by((CYC - margin - 64'sd2000) - now_pos(), 1'b1);
+        adv_to(5000);
+      end
+      adv(300);
+      ev_cancel[gc] = 1'b1;
+      adv(100);
+      li = 3 - li;
+    end
   endtask
 
   initial begin
@@ -1070,10 +1279,36 @@ module tb_gate_unit;
         start_time(64'sd80);
         scenario_decide_step_lead();
       end
+      "carry_after_step": begin
+        strict_switch = 1'b1;
+        start_time(64'sd60);
+        scenario_carry_after_step();
+      end
+      "carry_after_wrap": begin
+        strict_switch = 1'b1;
+        start_time(-64'sd60);
+        scenario_carry_after_wrap();
+      end
       "base_write_no_time": begin
         lead_invalid = 3000;
         start_time(64'sd80);
         scenario_base_write_no_time();
+      end
+      "rise_into_later_window": begin
+        start_time(64'sd60);
+        scenario_rise_into_later_window();
+      end
+      "step_after_rise": begin
+        start_time(64'sd60);
+        scenario_step_after_rise();
+      end
+      "back_after_accept": begin
+        start_time(-64'sd60);
+        scenario_back_after_accept();
+      end
+      "back_past_change": begin
+        start_time(64'sd40);
+        scenario_back_past_change();
       end
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -1095,9 +1330,14 @@ module tb_gate_unit;
   int           m_cur;
   longint       m_ctime;
   longint       m_bc;
+  longint       m_bd;
+  longint       m_floor;
+  bit           m_rise_dec;
+  int           m_pass_k;
   logic   [7:0] m_sched      [PORTS];
   int           m_swaps;
   int           m_lates;
+  int           m_carries;
 
   // Counters
   int           errors;
@@ -1219,6 +1459,24 @@ module tb_gate_unit;
     return 1'b0;
   endfunction
 
+  // Check whether output cycle k lies in the resynchronization after a rise of valid time
+  function automatic bit rise_window(input int k);
+    foreach (win_at[i]) begin
+      if (win_kind[i] == 2 && k >= win_at[i] + LEAD - 1 && k < win_at[i] + RECOVER) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check whether the time passed the pending boundary without a switch at most NO_CARRY_PASS
+  // output cycles before cycle k
+  function automatic bit passed_before(input int k);
+    if (k > m_pass_k && k <= m_pass_k + NO_CARRY_PASS) return 1'b1;
+    for (int j = k - 1; j >= k - NO_CARRY_PASS && j > 0; j--) begin
+      if (mf[j] >= m_floor && mf[j-1] < m_floor) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Record a mismatch inside a resynchronization window for the recovery measurement
   task automatic note_recovery(input int k);
     foreach (win_at[i]) begin
@@ -1332,6 +1590,7 @@ module tb_gate_unit;
     bit           bnd;
     bit           swap_k;
     bit           win;
+    bit           in_d;
     logic   [7:0] g_exp    [PORTS];
     bit           h_exp    [PORTS];
     longint       cs_exp   [PORTS];
@@ -1346,6 +1605,27 @@ module tb_gate_unit;
     px = posof(xabs, b);
     bnd = (pk == 0) || (pk + (tk1 - tk) > CYC);
 
+    // Carry over a forward step: where cycle k + 1 is the last one ahead of a step from before
+    // the decision point of its boundary, or from the first cycle of the window, to past that
+    // boundary, decide in cycle k. The boundary is the first one after t(k + 1), or the first
+    // one at or after the change time if that is later.
+    if (m_pend && !m_dec && k >= m_ready_from && step_after.exists(k + 2)) begin
+      longint tl;
+      longint bb;
+      tl = mf[k+1];
+      bb = tl + (CYC - posof(tl, b));
+      if (bb < m_floor) bb = m_floor;
+      if (mf[k+2] > bb && (tl < bb - margin || mf[k] < bb - margin) && !passed_before(k + 2)) begin
+        m_dec  = 1'b1;
+        m_kd   = k;
+        m_bd   = bb;
+        m_late = bb > m_bc;
+        m_carries++;
+        $display("[%0t] model: carry decided at cycle %0d for the boundary %0d s %0d ns, late %0d",
+                 $time, k, bb / NSEC, bb % NSEC, m_late);
+      end
+    end
+
     // Decision in the first cycle of the window
     if (m_pend && !m_dec && k >= m_ready_from) begin
       longint thr;
@@ -1355,16 +1635,31 @@ module tb_gate_unit;
       pf  = posof(mf[k], b);
       pp  = posof(mf[k-1], b);
       if (pf >= thr && !(pp >= thr && pp <= pf) && !bnd) begin
-        if (mf[k] + (CYC - pf) >= m_ctime) begin
+        if (mf[k] + (CYC - pf) >= m_floor) begin
           m_dec  = 1'b1;
           m_kd   = k;
+          m_rise_dec = rise_window(k);
+          m_bd   = mf[k] + (CYC - pf);
           m_late = (mf[k] + (CYC - pf)) > m_bc;
           $display("[%0t] model: decided at cycle %0d, late %0d", $time, k, m_late);
         end
       end
     end
+
+    // Move the boundary on where the time passes its decision point without a decision
+    if (m_pend && !m_dec && mf[k] >= m_floor - margin) begin
+      longint pf;
+      pf = posof(mf[k], b);
+      if (mf[k] >= m_floor) m_pass_k = k;
+      m_floor = mf[k] + (CYC - pf) + ((pf >= CYC - margin) ? CYC : 0);
+      $display("[%0t] model: boundary moves to %0d s %0d ns at cycle %0d", $time,
+               m_floor / NSEC, m_floor % NSEC, k);
+    end
     swap_k = m_dec && k > m_kd && bnd;
     win = m_dec && !swap_k;
+
+    // The lead and the cap apply only in the hypercycle that ends at the decided boundary
+    in_d = win && mf[k] - posof(mf[k], b) + CYC == m_bd;
 
     // Gate outputs per port
     for (int p = 0; p < PORTS; p++) begin
@@ -1389,10 +1684,10 @@ module tb_gate_unit;
         co_exp[p] = sat16(close_of(m_new, p, j, xabs, b, tk, ~nmask));
       end else if (!m_act) begin
         g_exp[p]  = cfg.port_cfg[p].dflt;
-        h_exp[p]  = win && new_hold(m_new, p, px);
-        cs_exp[p] = win ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+        h_exp[p]  = in_d && new_hold(m_new, p, px);
+        cs_exp[p] = in_d ? sat16((CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
                         : 64'shFFFF;
-        co_exp[p] = win ? sat16((CYC - pk) + other_ext) : 64'shFFFF;
+        co_exp[p] = in_d ? sat16((CYC - pk) + other_ext) : 64'shFFFF;
       end else begin
         int j;
         longint cs;
@@ -1401,7 +1696,7 @@ module tb_gate_unit;
         g_exp[p] = lists[m_cur][p][j].gate;
         h_exp[p] = lists[m_cur][p][j].hold
             || (lists[m_cur][p][j].rise && longint'(lists[m_cur][p][j].rise_ns) <= px)
-            || (win && new_hold(m_new, p, px));
+            || (in_d && new_hold(m_new, p, px));
         if (longint'(lists[m_cur][p][j].start_ns) >= pk && px >= pk && !skip[k]) begin
           edge_at[int'(longint'(lists[m_cur][p][j].start_ns)-pk)%8]++;
         end
@@ -1411,11 +1706,11 @@ module tb_gate_unit;
         end
         cs = close_of(m_cur, p, j, xabs, b, tk, smask);
         co = close_of(m_cur, p, j, xabs, b, tk, ~smask);
-        if (win && cs > 0 && cs > (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
+        if (in_d && cs > 0 && cs > (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0))
         begin
           cs = (CYC - pk) + (same_owner(p) ? open_time0(m_new, p, smask) : 0);
         end
-        if (win && co > 0 && co > (CYC - pk) + other_ext) begin
+        if (in_d && co > 0 && co > (CYC - pk) + other_ext) begin
           co = (CYC - pk) + other_ext;
         end
         cs_exp[p] = sat16(cs);
@@ -1430,7 +1725,7 @@ module tb_gate_unit;
       if (close_sched[p] !== 16'(cs_exp[p]) || close_other[p] !== 16'(co_exp[p])) bad_gate = 1'b1;
     end
     // Hold never below the new list's own hold in its lead before the switch
-    if (win && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
+    if (in_d && !safe_exp[k] && !skip[k] && px >= CYC - margin) begin
       for (int p = 0; p < PORTS; p++) begin
         int j;
         bit asks;
@@ -1468,7 +1763,8 @@ module tb_gate_unit;
 
     // Check that no time until close reads unbounded inside a resynchronization, where both
     // read zero once the step is seen and the countdown from before the step shows until then
-    if (skip[k] && !near_safe(k) && in_step_window(k)) begin
+    if (skip[k] && !near_safe(k) && in_step_window(k)
+        && !(m_rise_dec && k >= m_kd && k <= m_kd + RISE_DECIDE)) begin
       for (int p = 0; p < PORTS; p++) begin
         if (close_sched[p] === 16'hFFFF && cs_exp[p] != 16'hFFFF)
           mismatch(k, $sformatf("close_sched[%0d] in a resync", p), close_sched[p], 0);
@@ -1490,6 +1786,11 @@ module tb_gate_unit;
         if (close_other[p] !== 16'(co_exp[p]))
           mismatch(k, $sformatf("close_other[%0d]", p), close_other[p], co_exp[p]);
       end
+    end
+    if (strict_switch && skip_stat[k] && k >= 80) begin
+      if (decided !== win) mismatch(k, "decided in a resync", decided, win);
+      if (swap !== swap_k) mismatch(k, "swap in a resync", swap, swap_k);
+      if (late !== (swap_k && m_late)) mismatch(k, "late in a resync", late, swap_k && m_late);
     end
     if (!skip_stat[k]) begin
       if (decided !== win) mismatch(k, "decided", decided, win);
@@ -1537,6 +1838,8 @@ module tb_gate_unit;
       m_pend = 1'b0;
       m_swaps++;
       model_swap_cycle = k;
+      if (swap !== 1'b1) $display("[%0t] cycle %0d: no switch in the cycle that holds the boundary",
+                                  $time, k);
       if (ho_exp[k] && ho_exp[m_kd]) holdover_switch_seen = 1'b1;
       if (m_late) m_lates++;
       $display("[%0t] model: swap at cycle %0d", $time, k);
@@ -1558,6 +1861,7 @@ module tb_gate_unit;
     m_act = 0;
     m_swaps = 0;
     m_lates = 0;
+    m_carries = 0;
     m_new = 1;
     m_cur = 0;
     for (int p = 0; p < PORTS; p++) m_sched[p] = '0;
@@ -1629,6 +1933,22 @@ module tb_gate_unit;
         m_ready_from = cyc + READY_LAT;
         cp = posof(m_ctime, basek[cyc]);
         m_bc = m_ctime + ((cp == 0) ? 0 : CYC - cp);
+
+        // Fix the boundary at the acceptance from the time of the next output cycle
+        m_floor = m_bc;
+        m_pass_k = -1000;
+        if (cyc + 1 - LEAD >= 0 && vq[cyc+1-LEAD] && !in_step_window(cyc + 1)) begin
+          longint ta;
+          longint pa;
+          longint fb;
+          ta = mf[cyc+1];
+          pa = posof(ta, basek[cyc+1]);
+          fb = ta + CYC - pa;
+          if (pa >= CYC - margin) fb += CYC;
+          if (fb > m_floor) m_floor = fb;
+        end
+        $display("[%0t] model: boundary at the acceptance %0d s %0d ns", $time, m_floor / NSEC,
+                 m_floor % NSEC);
         $display("[%0t] commit of list %0d ready at cycle %0d", $time, li, cyc);
       end
       if (ev_cancel.exists(cyc)) begin
@@ -1660,9 +1980,17 @@ module tb_gate_unit;
       if (swap === 1'b1) begin
         swap_seen++;
         dut_swap_cycle = cyc;
+        later_seen_lo.push_back(mt[cyc]);
+        later_seen_hi.push_back(mt[cyc+1]);
+        later_seen_late.push_back(late === 1'b1);
+        later_seen_cyc.push_back(cyc);
         $display("[%0t] swap seen at cycle %0d", $time, cyc);
       end
       if (late === 1'b1) late_seen++;
+      if (decided === 1'b1 && !decided_seen) begin
+        $display("[%0t] decided seen at cycle %0d", $time, cyc);
+      end
+      decided_seen = (decided === 1'b1);
       if (cyc % 20000 == 0)
         $display("[%0t] cycle %0d, %0d checked, %0d errors", $time, cyc, checked, errors);
 
@@ -1743,9 +2071,55 @@ module tb_gate_unit;
       $display("holdover_switch expects the second switch in holdover");
       errors++;
     end
+    if (test == "carry_after_step" || test == "carry_after_wrap") begin
+      $display("carries in the model: %0d of %0d steps past a boundary", m_carries,
+               carries_expected);
+      if (m_carries != carries_expected || m_swaps != carries_expected) begin
+        $display("%s expects a carry and a switch for every step past the boundary", test);
+        errors++;
+      end
+    end
     if (test == "change_range" && (m_swaps != 7 || m_lates != 4)) begin
       $display("change_range expects 7 switches of which 4 late in the model");
       errors++;
+    end
+    // Review check: every switch in the cycle that holds the boundary the specification gives
+    if (later_exp_b.size() > 0) begin
+      int bad;
+      bad = 0;
+      for (int i = 0; i < later_exp_b.size(); i++) begin
+        int found;
+        found = -1;
+        foreach (later_seen_lo[s]) begin
+          if (later_seen_lo[s] <= later_exp_b[i] && later_exp_b[i] < later_seen_hi[s]) found = s;
+        end
+        if (found < 0) begin
+          bad++;
+          $display("REVIEW MISS %s: expected switch at %0d s %0d ns late %0d, none in that cycle",
+                   later_tag[i], later_exp_b[i] / NSEC, later_exp_b[i] % NSEC, later_exp_late[i]);
+        end else if (later_seen_late[found] != later_exp_late[i]) begin
+          bad++;
+          $display("REVIEW LATE %s: switch at cycle %0d, late %0d, expected %0d", later_tag[i],
+                   later_seen_cyc[found], later_seen_late[found], later_exp_late[i]);
+        end else begin
+          $display("REVIEW OK %s: switch at cycle %0d late %0d", later_tag[i], later_seen_cyc[found],
+                   later_seen_late[found]);
+        end
+      end
+      foreach (later_seen_lo[s]) begin
+        bit hit;
+        hit = 0;
+        foreach (later_exp_b[i]) if (later_seen_lo[s] <= later_exp_b[i] && later_exp_b[i] < later_seen_hi[s]) hit = 1;
+        if (!hit) begin
+          bad++;
+          $display("REVIEW EXTRA switch at cycle %0d, time %0d s %0d ns to %0d ns, position %0d, late %0d",
+                   later_seen_cyc[s], later_seen_lo[s] / NSEC, later_seen_lo[s] % NSEC,
+                   later_seen_hi[s] % NSEC, posof(later_seen_lo[s], base0), later_seen_late[s]);
+        end
+      end
+      $display("REVIEW %0d expected switches, %0d seen, %0d wrong", later_exp_b.size(),
+               later_seen_lo.size(), bad);
+      errors += bad;
     end
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);

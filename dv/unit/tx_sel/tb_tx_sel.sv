@@ -11,7 +11,7 @@ module tb_tx_sel;
   import sag_pkg::*;
 
   localparam int unsigned PERIOD_PS = 1876;
-  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned WATCHDOG = 600_000;
 
   logic                     clk;
   logic                     rst_n;
@@ -23,6 +23,7 @@ module tb_tx_sel;
   logic [ 7:0]              sched;
   logic [ 7:0]              express;
   logic [15:0]              hold_advance;
+  logic [15:0]              hold_wait;
   logic [ 7:0]              q_valid;
   logic [ 7:0][BYTES_W-1:0] q_len;
   logic [ 7:0]              q_pop;
@@ -42,6 +43,7 @@ module tb_tx_sel;
       .i_sched      (sched),
       .i_express    (express),
       .i_hold_advance(hold_advance),
+      .i_hold_wait   (hold_wait),
       .i_q_valid    (q_valid),
       .i_q_len      (q_len),
       .o_q_pop      (q_pop),
@@ -64,6 +66,8 @@ module tb_tx_sel;
   int unsigned       n_fit_refused;
   int unsigned       n_stale_refused;
   int unsigned       n_wait_refused;
+  int unsigned       n_hold_exempt;
+  int unsigned       n_hold_short;
   bit          [7:0] m_head_valid;
   int unsigned       m_head_wire[8];
   int unsigned       m_inc;
@@ -76,6 +80,7 @@ module tb_tx_sel;
   bit                m_reported;
   logic        [2:0] m_class;
   bit                m_overrun_due;
+  int unsigned       m_held_ns;
 
   // Time until close at the first bit, which leaves at the end of the cycle of the pop
   function automatic int unsigned close_at_pop(int c);
@@ -83,11 +88,22 @@ module tb_tx_sel;
     return (close > m_inc + int'(next_inc)) ? close - m_inc - int'(next_inc) : 0;
   endfunction
 
+  // A scheduled class is exempt once the cycles of its hold run, this one included, span the
+  // wait value
+  function automatic bit hold_exempt(int c);
+    return sched[c] && hold && longint'(m_held_ns) + longint'(m_inc) >= longint'(hold_wait);
+  endfunction
+
   // Wire time plus the allowance for a preemptable remainder ahead of the frame
   function automatic int unsigned wire_needed(int c);
     bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
-    bit exempt = sched[c] && hold;
-    return m_head_wire[c] + ((pre_in_progress && !exempt) ? int'(hold_advance) : 0);
+    return m_head_wire[c] + ((pre_in_progress && !(sched[c] && hold)) ? int'(hold_advance) : 0);
+  endfunction
+
+  // A scheduled class waits behind a preemptable frame while hold is high but not yet exempt
+  function automatic bit hold_waits(int c);
+    bit pre_in_progress = mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev;
+    return sched[c] && hold && pre_in_progress && !hold_exempt(c);
   endfunction
 
   // Selection decided in this cycle for the next one
@@ -97,7 +113,7 @@ module tb_tx_sel;
     is_exp = 0;
     for (int c = 7; c >= 0; c--) begin
       if (m_head_valid[c] && fresh[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp
-          && !m_exp_prev && wire_needed(c) <= close_at_pop(c)) begin
+          && !m_exp_prev && !hold_waits(c) && wire_needed(c) <= close_at_pop(c)) begin
         pop[c] = 1'b1;
         is_exp = 1;
         return;
@@ -131,6 +147,7 @@ module tb_tx_sel;
       m_reported    <= 0;
       m_class       <= 0;
       m_overrun_due <= 0;
+      m_held_ns     <= 0;
     end else begin
       cycles++;
       if (q_pop !== m_pop || (m_pop != 0 && tx_express !== m_exp) || (m_pop == 0 && tx_express)) begin
@@ -155,7 +172,14 @@ module tb_tx_sel;
         if (m_head_valid[c] && gate[c] && express[c] && !mm_exp_busy && !m_exp && !m_exp_prev) begin
           if (m_pop[c] || m_popped[c]) n_stale_refused++;
           else if (m_head_wire[c] > close_at_pop(c)) n_fit_refused++;
-          else if (wire_needed(c) > close_at_pop(c)) n_wait_refused++;
+          else if (hold_waits(c)) begin
+            n_wait_refused++;
+            n_hold_short++;
+          end else if (wire_needed(c) > close_at_pop(c)) n_wait_refused++;
+          else if (hold_exempt(c) && m_head_wire[c] + int'(hold_advance) > close_at_pop(c)
+                       && (mm_pre_busy || (m_pop != 0 && !m_exp) || m_pre_prev)) begin
+            n_hold_exempt++;
+          end
         end
       end
 
@@ -172,6 +196,7 @@ module tb_tx_sel;
       end
       m_exp_prev <= m_exp;
       m_pre_prev <= m_pop != 0 && !m_exp;
+      m_held_ns     <= hold ? m_held_ns + m_inc : 0;
       m_popped   <= m_pop;
       m_pop      <= next_pop;
       m_exp      <= next_exp;
@@ -191,6 +216,7 @@ module tb_tx_sel;
     sched       = '0;
     express     = '0;
     hold_advance = 16'd1024;
+    hold_wait    = 16'd1024;
     q_valid     = '0;
     q_len       = '{default: 11'd64};
     mm_exp_busy = 1'b0;
@@ -387,6 +413,7 @@ module tb_tx_sel;
   task automatic test_remainder();
     int unsigned wire_ns = 8 * (400 + 20);
     int unsigned need_ns = wire_ns + 1024 + 2 * 2;
+    int unsigned lead_cycles = (1024 + 1) / 2;
     $display("remainder: express frames allow HOLD_ADVANCE for a preemptable frame in progress");
     idle_inputs();
     express  = 8'hA0;
@@ -422,14 +449,28 @@ module tb_tx_sel;
     expect_pop(8'h20, 1, "express once the start is three cycles old", 1);
     flush();
 
-    // Scheduled class exempt under hold only
+    // Scheduled class exempt only once hold has been high for HOLD_ADVANCE
     mm_pre_busy = 1'b1;
     close_other = 16'd0;
     close_sched = 16'(need_ns - 1);
     hold = 1'b1;
     q_valid = 8'h80;
-    expect_pop(8'h80, 1, "scheduled class under hold needs no allowance");
+    expect_pop(8'h00, 0, "scheduled class under a new hold waits");
+    expect_pop(8'h00, 0, "scheduled class one cycle short of the hold lead", lead_cycles - 3);
+    expect_pop(8'h80, 1, "scheduled class after the hold lead needs no allowance", 1);
     flush();
+
+    // Scheduled class waits under a new hold even where the allowance would fit
+    hold = 1'b0;
+    step(1);
+    close_sched = 16'(need_ns + 4000);
+    hold = 1'b1;
+    q_valid = 8'h80;
+    expect_pop(8'h00, 0, "scheduled class under a new hold waits with room for the allowance");
+    expect_pop(8'h00, 0, "scheduled class still waits one cycle short of the lead", lead_cycles - 3);
+    expect_pop(8'h80, 1, "scheduled class after the hold lead", 1);
+    flush();
+    close_sched = 16'(need_ns - 1);
     hold = 1'b0;
     q_valid = 8'h80;
     expect_pop(8'h00, 0, "scheduled class without hold needs the allowance");
@@ -438,14 +479,118 @@ module tb_tx_sel;
     flush();
   endtask
 
+  // Open a window of scheduled class 7 behind a busy preemptable channel, with hold raised
+  // lead cycles before it, and give the window cycle whose decision popped the head, or -1.
+  // With drop set, hold is low in the cycle before the window.
+  task automatic run_late_window(int unsigned advance, int unsigned lead, bit drop,
+                                 int unsigned len, int unsigned window_ns, output int popped_at);
+    idle_inputs();
+    hold_advance = 16'(advance);
+    hold_wait    = 16'(advance);
+    express      = 8'h80;
+    sched        = 8'h80;
+    close_sched  = 16'd0;
+    close_other  = 16'd0;
+    q_len[7]     = 11'(len);
+    q_valid      = 8'h80;
+    mm_pre_busy  = 1'b1;
+    step(4);
+
+    // Raise hold ahead of the window
+    hold = 1'b1;
+    step(lead);
+    if (drop) begin
+      hold = 1'b0;
+      step(1);
+      hold = 1'b1;
+    end
+
+    // Count down the time until close while the gate is open
+    popped_at = -1;
+    for (int w = 0; 2 * w < window_ns; w++) begin
+      gate = 8'h80;
+      close_sched = 16'(window_ns - 2 * w);
+      step(1);
+      #1;
+      if (q_pop != '0) begin
+        if (popped_at < 0) popped_at = w;
+        q_valid = '0;
+      end
+    end
+    gate = '0;
+    close_sched = '0;
+    hold = 1'b0;
+    mm_pre_busy = 1'b0;
+    flush();
+  endtask
+
+  task automatic test_late_hold();
+    int unsigned len = 138;
+    int          wire_ns = 8 * (len + 20);
+    int          windows[2] = '{1280, 4000};
+    int unsigned advances[3] = '{1280, 1275, 65535};
+    $display("late_hold: a scheduled class is exempt from the remainder allowance only after a full hold lead");
+    foreach (windows[v])
+    foreach (advances[a]) begin
+      int window_ns = windows[v];
+      int unsigned advance = advances[a];
+      int unsigned full_lead = (advance + 1) / 2 - 1;
+      int unsigned leads[7] = '{0, 3, 20, full_lead - 1, full_lead, full_lead + 20, full_lead + 20};
+      foreach (leads[i]) begin
+        int popped_at;
+        int wanted;
+        int close_at_first_bit;
+        int needed;
+        int held;
+        bit exempt;
+        bit drop = i == 6;
+
+        // Find the first window cycle in which hold has been high for HOLD_ADVANCE at 2 ns a
+        // cycle and the head ends by the close. Until then the class waits behind the
+        // preemptable frame.
+        wanted = -1;
+        for (int w = 0; 2 * w < window_ns; w++) begin
+          close_at_first_bit = window_ns - 2 * w - 2 * 2;
+          held = drop ? w + 1 : leads[i] + w + 1;
+          exempt = 2 * held >= advance;
+          needed = wire_ns;
+          if (exempt && needed <= close_at_first_bit) begin
+            wanted = w;
+            break;
+          end
+        end
+
+        run_late_window(advance, leads[i], drop, len, window_ns, popped_at);
+        $display("late_hold: window %0d ns, HOLD_ADVANCE %0d, hold %0d cycles ahead%s, popped in window cycle %0d, wanted %0d",
+                 window_ns, advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+        if (popped_at != wanted) begin
+          errors++;
+          $error("late_hold: window %0d ns, HOLD_ADVANCE %0d, hold %0d cycles ahead%s, pop in window cycle %0d, wanted %0d",
+                 window_ns, advance, leads[i], drop ? " and dropped before" : "", popped_at, wanted);
+        end
+      end
+    end
+  endtask
+
   task automatic test_random(int unsigned n);
+    int unsigned lead_cycles;
+    int unsigned hold_left = 0;
     $display("random: %0d cycles against the model", n);
     idle_inputs();
     hold_advance = 16'(64 + $urandom % 4000);
+    hold_wait = ($urandom % 2 == 0) ? hold_advance : 16'(64 + $urandom % 4000);
+    lead_cycles = (hold_wait + 1) / 2;
     repeat (n) begin
       step(1);
       gate        = 8'($urandom);
-      hold        = ($urandom % 4) == 0;
+
+      // Keep hold high for short runs and for runs around the hold lead
+      if (hold_left == 0) begin
+        hold = !hold;
+        if ($urandom % 2 == 0) hold_left = 1 + $urandom % 4;
+        else hold_left = 1 + $urandom % (2 * lead_cycles);
+      end
+      hold_left--;
       sched       = 8'($urandom);
       express     = sched | 8'($urandom & $urandom);
       close_sched = 16'($urandom % 14000);
@@ -482,6 +627,8 @@ module tb_tx_sel;
     n_fit_refused = 0;
     n_stale_refused = 0;
     n_wait_refused = 0;
+    n_hold_exempt = 0;
+    n_hold_short = 0;
     void'($urandom(seed));
     $display("tb_tx_sel: test %s seed %0d", test, seed);
     idle_inputs();
@@ -497,6 +644,7 @@ module tb_tx_sel;
       "overrun":        test_overrun();
       "priority":       test_priority();
       "remainder":      test_remainder();
+      "late_hold":      test_late_hold();
       "random":         test_random(50_000);
       default: begin
         $display("RESULT FAIL unknown test %s", test);
@@ -505,16 +653,16 @@ module tb_tx_sel;
     endcase
     step(2);
     $display(
-        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by the remainder, %0d by a popped head",
-        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_wait_refused,
-        n_stale_refused);
+        "tb_tx_sel: %0d cycles, %0d express, %0d preemptable, %0d overruns, %0d refused by length, %0d by the remainder (%0d under a short hold), %0d by a popped head, %0d fit by a full hold lead",
+        cycles, n_exp_pops, n_pre_pops, n_overruns, n_fit_refused, n_wait_refused, n_hold_short,
+        n_stale_refused, n_hold_exempt);
     if (errors == 0 && test == "overrun" && n_overruns != 1) begin
       errors++;
       $error("overrun: %0d pulses, wanted 1", n_overruns);
     end
     if (errors == 0 && test == "random" && (n_exp_pops == 0 || n_pre_pops == 0
         || n_overruns == 0 || n_fit_refused == 0 || n_wait_refused == 0
-        || n_stale_refused == 0)) begin
+        || n_stale_refused == 0 || n_hold_short == 0 || n_hold_exempt == 0)) begin
       errors++;
       $error("random: a case was never reached");
     end
