@@ -209,11 +209,11 @@ Weaknesses
    * - Mutants run on one seed
      - Each mutant row ran with seed 1 only.
    * - Ideal-clock report of ``sag_top``
-     - ``paths.txt`` of ``make synth`` gives -217.0 ps in a GCL lane,
-       through wide nets that synthesis leaves to layout to buffer and that
-       the report times unbuffered. The layout estimate of synthesis meets
-       with 30 ps to spare, and ``make pnr`` meets setup with 121.0 ps to
-       spare at WC.
+     - ``paths.txt`` of ``make synth`` gives -223.9 ps in the cycle
+       timer's hypercycle start, through nets of fanout 63 and 67 that
+       synthesis leaves to layout to buffer and that the report times
+       unbuffered. The layout estimate of synthesis meets with 0 ps to
+       spare, and ``make pnr`` meets setup with 116.6 ps to spare at WC.
 
 FRER unit
 ---------

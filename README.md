@@ -277,15 +277,15 @@ the RTL on main.
 | Scheduled frames in their windows, 208 streams on eight ports, a port babbling for 10 ms across a switch, full preemptable queues | all | 2,475 of 2,475 in each test, latest start 7 ns after the window start | `make test`, `tb_top.target_babble_full_own`, `_foreign`, `_unmatched` |
 | Express window openings with a preemptable fragment on the wire | none | 0 of 35, and 0 of 600 in each full-load test | the same four tests |
 | Gate and hold mismatches against the reference model | none | none in any top-level test | `make test`, every `tb_top` test |
-| Synthesis, full size, slow corner | no negative slack | met with 30 ps to spare (layout estimate), worst ideal-clock slack -217.0 ps in a GCL lane through nets that layout buffers | `make synth` |
-| Cells, registers, RAM macros after synthesis | | 213,059 cells, 45,929 registers, 72 macros | `make synth` |
+| Synthesis, full size, slow corner | no negative slack | met with 0 ps to spare (layout estimate), worst ideal-clock slack -223.9 ps in the cycle timer's hypercycle start, through nets of fanout 63 and 67 that layout buffers | `make synth` |
+| Cells, registers, RAM macros after synthesis | | 215,230 cells, 46,295 registers, 72 macros | `make synth` |
 | Paths from an input port to an output port, outputs not driven by a flop | none | none of 1,299 output bits reached from an input port, every output driven by a flop | `make io-paths` |
-| Synthesized netlist equal to the RTL | proved | proved for the whole block (213,059 cells) in 227 s | `make equiv` |
-| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +121.0 ps, TNS 0 | `make pnr` |
-| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.8 ps at BC, +18.8 ps at WC | `make pnr` |
+| Synthesized netlist equal to the RTL | proved | proved for the whole block (215,230 cells) in 186 s | `make equiv` |
+| Layout at 533 MHz, setup at the slow corner (WC) | no negative slack | WNS +116.6 ps, TNS 0 | `make pnr` |
+| Layout, hold at the fast corner (BC) and at WC | no negative slack | WNS +4.2 ps at BC, +28.0 ps at WC | `make pnr` |
 | Unrouted nets, routing DRC, antenna violations | none | 0, 0, 0 | `make pnr` |
-| Layout size | | 304,967 cells and 72 macros in a 422,111 um2 core, 41.0 % used | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved (240,512 cells) in 271 s, beside a continuous-integration run | `make pnr` |
+| Layout size | | 302,396 cells and 72 macros in a 422,778 um2 core, 40.9 % used | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved (239,274 cells) in 78 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
 | Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent (commit a20d140) | `make mutants` |
 | Reduced-size proofs of `sag_top` units | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
