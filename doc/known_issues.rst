@@ -173,8 +173,9 @@ Weaknesses
        only be held once its non-preemptable remainder has gone out (about
        1,080 ns at 1 Gb/s in the testbench's MAC merge model), so a smaller
        value lets a fragment reach into an express window. The length check
-       of an express frame behind a preemptable frame adds the same value, so
-       it falls short as well. The seeded tests draw it from 1,280 ns.
+       of an express frame behind a preemptable frame adds the same value,
+       and a scheduled class under a late hold waits for it, so both fall
+       short as well. The seeded tests draw it from 1,280 ns.
    * - Reach of the random tests
      - ``tb_top.traffic_random`` sends one frame per instance of each placed
        stream in stretches under 1 ms, 4 to 71 scheduled starts per seed. In
