@@ -151,11 +151,11 @@ Weaknesses
      - Not met after three attempts. The third compiled the top-level
        coverage build at -O2 (its coverage runs took 41 CPU-minutes against
        about 86 at -O0) while the gPTP core, the FRER proofs and the mutant
-       baselines were added. On a clean clone of commit a20d140 the run
-       passed in 29 minutes 53 seconds on eight cores, shared with a layout
-       run, with 178 CPU-minutes (coverage 94, test 69, mutants 9, formal
-       6), so it needs at least 89 minutes on two cores and more than the 100
-       it aims at once idle cores are counted. No two-core run finished: one pinned to two CPUs on
+       baselines were added. On a clean clone of commit 05cc259 the run
+       passed in 28 minutes 43 seconds on eight cores with 198 CPU-minutes
+       (coverage 105, test 79, mutants 8, formal 5), so it needs at least 99
+       minutes on two cores and more than the 100 it aims at once idle cores
+       are counted. No two-core run finished: one pinned to two CPUs on
        commit a9cdede was stopped after 32 minutes beside an eight-core run.
        The earlier attempts (commits 363c225 and 9525c82) were stopped after
        80 and 76 minutes. Coverage and the top-level tests, which run every

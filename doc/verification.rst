@@ -685,8 +685,8 @@ bin. It fails when no testbench holds a covergroup bin.
      - direction, size below 1 us, below 10 us, exactly 10 us and above
        10 us, and their cross
 
-A ``make coverage`` run without ``FULL`` on the RTL of commit a20d140 gave
-98.3 % of lines (3,468 of 3,527), 98.2 % of branches (4,106 of 4,181) and 88
+A ``make coverage`` run without ``FULL`` on the RTL of commit 05cc259 gave
+98.4 % of lines (3,511 of 3,568), 98.3 % of branches (4,160 of 4,233) and 88
 of 129 covergroup bins.
 
 .. list-table::

@@ -240,13 +240,12 @@ which installs what the checks use and runs `make lint`, `make elab`,
 `.ci/run` runs coverage in one lane and the other checks in a second lane at
 the same time, each with a job per core, so the lane that ends last keeps
 every core, and it prints the wall and CPU seconds of each phase. On a clean
-clone of commit a20d140 with an empty HOME it passed in 29 minutes 53 seconds
-on eight cores with 178 CPU-minutes (lint 14 CPU-s, elab 0, formal 352,
-mutants 522, coverage 5,663, test 4,121), while a layout and an equivalence
-run shared the machine for most of that time. The top-level testbench's
+clone of commit 05cc259 with an empty HOME it passed in 28 minutes 43 seconds
+on eight cores with 198 CPU-minutes (lint 14 CPU-s, elab 1, formal 318,
+mutants 486, coverage 6,309, test 4,763). The top-level testbench's
 coverage build is compiled at -O2, with the files of its long initial blocks
 at -O0. No run on two cores was measured on this commit. By its CPU time it
-needs at least 89 minutes there, more than the 100 minutes it aims at once
+needs at least 99 minutes there, more than the 100 minutes it aims at once
 idle cores are counted, which is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 `make pnr` lays out
@@ -287,11 +286,11 @@ the RTL on main.
 | Layout size | | 302,396 cells and 72 macros in a 422,778 um2 core, 40.9 % used | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved (239,274 cells) in 78 s | `make pnr` |
 | Synthesized netlist tests | pass | `tb_top.commit_one_stream` from random registers and `tb_top.reset_outputs_known` from X pass | `make pnr` |
-| Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent (commit a20d140) | `make mutants` |
+| Mutants killed (rows M01 to M32 of `sag_top`) | 30, at most two waived | 28 killed, 2 waived as equivalent (commit 05cc259) | `make mutants` |
 | Reduced-size proofs of `sag_top` units | | 8 of 8 proofs pass (3 unbounded by PDR, 4 by k-induction, one bounded at depth 48), and the 5 concurrent-assertion runs in the simulator pass | `make formal` |
-| Line and branch coverage of the RTL of `sag_top` | 90 % | 98.3 % of lines (3,468 of 3,527), 98.2 % of branches (4,106 of 4,181) | `make coverage` on commit a20d140, which leaves out the tests of `dv/tests/coverage_skip.txt` |
+| Line and branch coverage of the RTL of `sag_top` | 90 % | 98.4 % of lines (3,511 of 3,568), 98.3 % of branches (4,160 of 4,233) | `make coverage` on commit 05cc259, which leaves out the tests of `dv/tests/coverage_skip.txt` |
 | Covergroup bins of the top-level testbench | | 88 of 129, every empty bin listed with its reason in the verification guide | `make coverage` |
-| Unit and top-level tests of the three tops, at full and reduced size | all pass | 300 passed, 0 failed, and the test marked as a known failure (`tb_top.switch_old_wrap_flood`) fails as listed | `make test` on commit a20d140 |
+| Unit and top-level tests of the three tops, at full and reduced size | all pass | 326 passed, 0 failed, and the test marked as a known failure (`tb_top.switch_old_wrap_flood`) fails as listed | `make test` on commit 05cc259 |
 
 ### FRER unit
 
@@ -315,7 +314,7 @@ the RTL on main.
 | Operations model (with a reset in mid-traffic) | no error | 4,747,508 states, no error | `make model` |
 | FRER mutants killed (rows M33 to M59 and M62 to M64) | 30, at most two waived | 28 killed, 2 waived as proved equivalent | `make mutants` |
 | FRER proofs at 2 ports and 16 streams: stream interlock, per-channel answer order, arbiter wait bound, sweep | | 4 of 4 pass, the wait bound unbounded by PDR (239 s), the other three by k-induction at depths 10, 12 and 12 | `make formal` |
-| Line and branch coverage of the FRER RTL | 90 % | 100 % of lines (659 of 659) and of branches (768 of 768) | `make coverage` on commit a20d140 |
+| Line and branch coverage of the FRER RTL | 90 % | 100 % of lines (659 of 659) and of branches (768 of 768) | `make coverage` on commit 05cc259 |
 | Covergroup bins of the FRER testbench | | 108 of 137, every empty bin listed with its reason in the verification guide | `make coverage` |
 | `frer_random` on seeds 1 to 20 | all pass | 20 of 20 | `make regress SEEDS=20 ONLY=frer.frer_random` |
 
