@@ -1222,11 +1222,11 @@ hypercycle and waits 5 cycles after it before it decides, so the decision can
 fall up to 4 output cycles after the first cycle of the window where the move
 comes less than 5 cycles before it. For the same reason a forward step
 presented within 17 input cycles after the input cycle in which the time
-passed B without a switch does not carry the commit, which then waits for the
-decision of a later boundary and counts as late. A backward step never
-moves B back, so after a backward step the commit is decided only in the
-window of its own B, however many boundaries of the same position the time
-passes on the way. The window of B is the stretch from position
+passed B without a switch may not carry the commit. One that is not carried
+waits for the decision of a later boundary and counts as late. A backward
+step never moves B back, so after a backward step the commit is decided only
+in the window of its own B, however many boundaries of the same position the
+time passes on the way. The window of B is the stretch from position
 ``8,000,000 - SWITCH_MARGIN`` to B in the hypercycle that ends at B, and the
 decision, the landing of a step, the carry and the late flag of the previous
 paragraphs all refer to this B. A switch happens only in the output cycle

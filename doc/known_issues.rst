@@ -71,12 +71,12 @@ Weaknesses
      - Where a rise of ``i_ptp_valid``, or a step that carries nothing, takes
        the time past the boundary of a pending commit, the boundary follows
        the recomputed start of the hypercycle and is used 5 cycles later. A
-       forward step presented within 17 input cycles after that does not
-       carry the commit, which waits a hypercycle and counts as late, and a
-       decision in the window of the moved boundary can come up to 4 cycles
-       after its first cycle. The specification states both. The 17 cycles
-       were measured after a rise of ``i_ptp_valid``
-       (``tb_gate_unit.step_after_rise``), not after a step.
+       forward step presented within 17 input cycles after that may not
+       carry the commit. One that is not carried waits a hypercycle and
+       counts as late, and a decision in the window of the moved boundary
+       can come up to 4 cycles after its first cycle. The specification
+       states both. ``tb_gate_unit.step_after_rise`` checks the 17 cycles
+       after a rise of ``i_ptp_valid``.
    * - An acceptance near a boundary or in a resynchronization
      - The boundary of a commit is found from the time of the output cycle
        after its acceptance, except where that time is not valid, the outputs
