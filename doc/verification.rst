@@ -1037,8 +1037,9 @@ The testbench drives the core from these models:
      - Runs its own 125 MHz clock at an offset of up to ±100 ppm and a phase
        drawn from the seed. It sends SFD pulses at line rate (672 ns) or
        slower and presents the report of every frame in frame order, from
-       480 ns before to 2 µs after the SFD, with gPTP event messages among
-       errored and non-PTP frames. It resets its own domain on request, at a
+       480 ns before to 2 µs after the SFD (later, or not at all, where a
+       test fills a capture list), with gPTP event messages among errored
+       and non-PTP frames. It resets its own domain on request, at a
        given event count.
    * - Synchronizer model (``dv/ptp/sag_sync.sv``)
      - Stands in for ``rtl/sag_sync.sv`` in the file list, the way
@@ -1070,7 +1071,7 @@ time paired with another frame is caught even where the model agrees. A test end
 watchdog ends every test.
 
 ``dv/ptp_small`` runs the same testbench at 2 ports, a FIFO of 16 and 2 Sync
-slots, with a smoke set of six tests. Closed-loop tests use Syncs every
+slots, with a smoke set of seven tests. Closed-loop tests use Syncs every
 31.25 µs and the reset gains, and park the MAC clocks of the unused sources.
 
 .. list-table::
@@ -1095,6 +1096,12 @@ slots, with a smoke set of six tests. Closed-loop tests use Syncs every
      - the report delay swept from 480 ns before to 2 µs after the SFD on all
        sources, the entry latency at both ends, and no record lost from 470 ns
        before the SFD on (review finding G4)
+   * - ``ptp_capture_list_full``
+     - reports up to 5.2 µs late or missing on both sources of the first and
+       last port: four captures waiting, then one and four more, each
+       dropping the oldest as a capture without report, the reports of the
+       dropped frames counted without capture, the kept and newest captures
+       paired, and the model's drops held against each burst
    * - ``ptp_fifo_full``
      - ``OVERFLOW_COUNT`` against the records made, the interrupt bits, a
        Sync that the full FIFO drops still found by a sample, reads while

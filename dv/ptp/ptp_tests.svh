@@ -283,6 +283,190 @@
     check_miss_counters("report around the capture");
   endtask
 
+  // Bursts of late or missing reports that fill the capture list of a source. Each row gives
+  // the frames at line rate, how many lead without a report, the report delay, and what the
+  // specification implies: captures dropped, reports without capture, the records of the last
+  // frames and the longest the list grows.
+  typedef struct {
+    string       what;
+    int unsigned frames;
+    int unsigned unreported;
+    longint      delay_ns;
+    int unsigned dropped;
+    int unsigned unmatched;
+    int unsigned kept;
+    int unsigned peak;
+  } list_burst_t;
+
+  int unsigned list_peak[SOURCES];
+  bit          list_watch;
+
+  // Keep the longest capture list of every source in the model
+  task automatic watch_capture_lists();
+    while (list_watch) begin
+      @(negedge clk);
+      for (int s = 0; s < SOURCES; s++)
+        if (m_src[s].captures.size() > list_peak[s]) list_peak[s] = m_src[s].captures.size();
+    end
+  endtask
+
+  task automatic t_capture_list_full();
+    list_burst_t bursts[$];
+    int sources[$];
+    int unsigned dropped_total[SOURCES];
+    int unsigned unmatched_total[SOURCES];
+    int unsigned records_total;
+    int unsigned frames_total;
+    test_start("ptp_capture_list_full");
+    skew_max_ps = 200;
+    error_budget_check = 1;
+    set_time(48'd21, 30'd999_990_000);
+    wait_cycles(2 * CLOCK_LAG);
+    sources = '{0, 1, SOURCES - 2, SOURCES - 1};
+    park_all_but(sources);
+
+    // List the bursts. Of the six captures dropped behind unreported frames, four leave the
+    // full list and two go when the first reported frame pairs.
+    bursts = '{
+        '{"four waiting", 4, 0, 2500, 0, 0, 4, 4},
+        '{"one more than the list", 5, 0, 3200, 1, 1, 4, 4},
+        '{"four more in a row", 8, 0, 5200, 4, 4, 4, 4},
+        '{"full while the reports come", 10, 0, 3000, 6, 6, 4, 4},
+        '{"six unreported ahead", 8, 6, 1000, 6, 0, 2, 4},
+        '{"line rate after", 6, 0, 1000, 0, 0, 6, 2}};
+    foreach (sources[i]) begin
+      dropped_total[sources[i]] = m_src[sources[i]].capture_miss;
+      unmatched_total[sources[i]] = m_src[sources[i]].report_miss;
+    end
+    records_total = 0;
+    frames_total = 0;
+    list_watch = 1;
+    fork
+      watch_capture_lists();
+    join_none
+
+    foreach (bursts[b]) begin
+      list_burst_t burst;
+      logic [15:0] seq_ids[SOURCES][$];
+      int unsigned dropped_before[SOURCES];
+      int unsigned unmatched_before[SOURCES];
+      int unsigned records_before[SOURCES];
+      int unsigned sfd_before[SOURCES];
+      burst = bursts[b];
+      note($sformatf("burst %0d, %s: %0d frames, %0d without report, reports %0d ns after the SFD",
+                     b, burst.what, burst.frames, burst.unreported, burst.delay_ns));
+
+      // Queue the same burst on every source
+      foreach (sources[i]) begin
+        int s;
+        s = sources[i];
+        dropped_before[s] = m_src[s].capture_miss;
+        unmatched_before[s] = m_src[s].report_miss;
+        records_before[s] = m_src[s].records_made;
+        sfd_before[s] = sfd_seen[s].size();
+        list_peak[s] = 0;
+        for (int f = 0; f < burst.frames; f++) begin
+          frame_t frame;
+          frame = event_frame(s, (f % 3 == 0) ? 4'd0 : (f % 3 == 1) ? 4'd2 : 4'd3,
+                              burst.delay_ns * 1000);
+          frame.reported = (f >= burst.unreported);
+          seq_ids[s].push_back(frame.seq_id);
+          frames_to_send[s].push_back(frame);
+        end
+      end
+      frames_total += burst.frames * sources.size();
+
+      // Check the lists between the last capture and the first report, where one lies between
+      if (burst.delay_ns * 1000 >
+          longint'(burst.frames - 1 - burst.unreported) * LINE_RATE_EDGES * MAC_PERIOD_PS + 100_000) begin
+        foreach (sources[i]) begin
+          int s;
+          s = sources[i];
+          while (sfd_seen[s].size() < sfd_before[s] + burst.frames) @(negedge clk);
+          wait_until_cycle(sfd_seen[s][$].capture_cycle + 2);
+        end
+        foreach (sources[i]) begin
+          int s;
+          int unsigned held;
+          int unsigned dropped;
+          s = sources[i];
+          held = (burst.frames < CAPTURE_SLOTS) ? burst.frames : CAPTURE_SLOTS;
+          dropped = (burst.frames > CAPTURE_SLOTS) ? burst.frames - CAPTURE_SLOTS : 0;
+          note($sformatf("source %0d after the last capture: %0d waiting, %0d dropped, %0d reports judged",
+                         s, m_src[s].captures.size(), m_src[s].capture_miss - dropped_before[s],
+                         m_src[s].report_miss - unmatched_before[s] +
+                         m_src[s].records_made - records_before[s]));
+          if (m_src[s].captures.size() != held || m_src[s].capture_miss - dropped_before[s] != dropped ||
+              m_src[s].report_miss != unmatched_before[s] || m_src[s].records_made != records_before[s])
+            fail($sformatf("%s, source %0d after the last capture: %0d waiting and %0d dropped, expected %0d and %0d with no report judged",
+                           burst.what, s, m_src[s].captures.size(),
+                           m_src[s].capture_miss - dropped_before[s], held, dropped));
+        end
+      end
+      pop_while_traffic();
+
+      // Check the model's counts and the records read against the burst
+      foreach (sources[i]) begin
+        int s;
+        int unsigned dropped;
+        int unsigned unmatched;
+        int unsigned records;
+        int unsigned seen;
+        int unsigned stray;
+        s = sources[i];
+        dropped = m_src[s].capture_miss - dropped_before[s];
+        unmatched = m_src[s].report_miss - unmatched_before[s];
+        records = m_src[s].records_made - records_before[s];
+        seen = 0;
+        stray = 0;
+        for (int f = 0; f < seq_ids[s].size(); f++) begin
+          bit popped;
+          popped = record_seen.exists($sformatf("%0d:%0d", s, seq_ids[s][f]));
+          if (f >= burst.frames - burst.kept) seen += popped;
+          else stray += popped;
+        end
+        note($sformatf("source %0d: list at most %0d, %0d captures dropped, %0d reports without capture, %0d records made, %0d of the last %0d frames read",
+                       s, list_peak[s], dropped, unmatched, records, seen, burst.kept));
+        if (list_peak[s] != burst.peak)
+          fail($sformatf("%s, source %0d: list grew to %0d captures, expected %0d", burst.what, s,
+                         list_peak[s], burst.peak));
+        if (dropped != burst.dropped || unmatched != burst.unmatched || records != burst.kept)
+          fail($sformatf("%s, source %0d: model dropped %0d captures, missed %0d reports and made %0d records, expected %0d, %0d and %0d",
+                         burst.what, s, dropped, unmatched, records, burst.dropped, burst.unmatched,
+                         burst.kept));
+        if (seen != burst.kept || stray != 0)
+          fail($sformatf("%s, source %0d: %0d of the last %0d frames read, %0d earlier frames read",
+                         burst.what, s, seen, burst.kept, stray));
+        dropped_total[s] += burst.dropped;
+        unmatched_total[s] += burst.unmatched;
+        records_total += records;
+      end
+
+      // Read the miss counters
+      foreach (sources[i])
+        expect_register(PR_MISS + 12'(4 * sources[i]),
+                        {16'(dropped_total[sources[i]]), 16'(unmatched_total[sources[i]])}, '1,
+                        $sformatf("MISS of source %0d", sources[i]));
+    end
+    list_watch = 0;
+
+    // Check that every record was read, and total the counts
+    expect_all_read("capture list full");
+    check_miss_counters("capture list full");
+    begin
+      int unsigned dropped;
+      int unsigned unmatched;
+      dropped = 0;
+      unmatched = 0;
+      foreach (sources[i]) begin
+        dropped += m_src[sources[i]].capture_miss;
+        unmatched += m_src[sources[i]].report_miss;
+      end
+      note($sformatf("%0d frames on %0d sources: %0d captures dropped, %0d reports without capture, %0d records",
+                     frames_total, sources.size(), dropped, unmatched, records_total));
+    end
+  endtask
+
   task automatic t_fifo_full();
     int unsigned made;
     logic [31:0] data;
@@ -875,6 +1059,7 @@
       "ptp_timestamps_all_ports": t_timestamps_all_ports();
       "ptp_report_timing": t_report_timing();
       "ptp_report_same_cycle": t_report_same_cycle();
+      "ptp_capture_list_full": t_capture_list_full();
       "ptp_fifo_full": t_fifo_full();
       "ptp_mac_reset_alone": t_mac_reset_alone();
       "ptp_servo_open_loop": t_servo_open_loop();
