@@ -2816,7 +2816,9 @@ the last cycle of the window the copy is reloaded from the synchronized count.
 Captures wait in a list of ``CAPTURE_SLOTS`` per source. A report comes at most
 2 µs after its SFD and SFDs are at least 672 ns apart, so at most four captures
 wait. A capture made while the list is full drops the oldest, which is counted
-as a capture without report.
+as a capture without report. The drop comes before the judgement of a report
+accepted in the same cycle, so that report never pairs with the dropped
+capture.
 
 Frame reports and pairing
 -------------------------
