@@ -1098,10 +1098,16 @@ slots, with a smoke set of seven tests. Closed-loop tests use Syncs every
        before the SFD on (review finding G4)
    * - ``ptp_capture_list_full``
      - reports up to 5.2 µs late or missing on both sources of the first and
-       last port: four captures waiting, then one and four more, each
-       dropping the oldest as a capture without report, the reports of the
-       dropped frames counted without capture, the kept and newest captures
-       paired, and the model's drops held against each burst
+       last port, in bursts of four captures waiting, then one, four and six
+       more on the full list, with reports arriving while it is full and six
+       unreported frames ahead, each capture on the full list dropping the
+       oldest as a capture without report and the report of a dropped frame
+       counted without capture. Then the report of the oldest and of the
+       newest of five frames swept in thirds of a cycle from 8 cycles before
+       to 8 after the fifth capture, which finds the list full, with at
+       least one point on every source in that capture's own cycle. The
+       oldest pairs only before that cycle, and the newest pairs in every
+       cycle.
    * - ``ptp_fifo_full``
      - ``OVERFLOW_COUNT`` against the records made, the interrupt bits, a
        Sync that the full FIFO drops still found by a sample, reads while

@@ -310,6 +310,186 @@
     end
   endtask
 
+  // Sweep one report around a fifth capture that finds the list full, one group of five frames
+  // at line rate for each third of a cycle from 8 cycles before to 8 after. For the oldest
+  // frame, the frames between go unreported and the newest is reported 600 ns late, so that
+  // its pairing empties the list. For the newest frame, the four ahead go unreported.
+  task automatic sweep_full_list(int sources[$], bit newest, inout int unsigned records_total,
+                                 inout int unsigned frames_total);
+    string what;
+    longint lag_ps;
+    longint window_ps;
+    int unsigned hits_before[SOURCES];
+    int unsigned hits_seen[SOURCES];
+    int unsigned paired[SOURCES];
+    int unsigned unmatched_points[SOURCES];
+    what = newest ? "newest report" : "oldest report";
+    lag_ps = (SYNC_STAGES + 1) * CORE_PERIOD_PS;
+    report_log_on = 1;
+    foreach (sources[i]) begin
+      hits_before[sources[i]] = full_list_reports[sources[i]];
+      hits_seen[sources[i]] = 0;
+      paired[sources[i]] = 0;
+      unmatched_points[sources[i]] = 0;
+    end
+    window_ps = draw("start of the phase window of the fifth SFD in ps", newest ? 1000 : 300, 0,
+                     CORE_PERIOD_PS - 200 - skew_max_ps - 10);
+    note($sformatf("%s swept around a capture on a full list", what));
+
+    for (longint offset = -24; offset <= 24; offset++) begin
+      logic [15:0] oldest_seq[SOURCES];
+      logic [15:0] newest_seq[SOURCES];
+      int unsigned sfd_before[SOURCES];
+      longint fifth_ps[SOURCES];
+      int unsigned dropped_before[SOURCES];
+      int unsigned unmatched_before[SOURCES];
+      int unsigned records_before[SOURCES];
+      string leads;
+      int unsigned point_records;
+      int unsigned point_dropped;
+      int unsigned point_unmatched;
+
+      // Queue the group on every source at a MAC edge that puts the fifth SFD in the same
+      // 200 ps of a core cycle for every point, clear of the synchronizer skew. The capture
+      // then stays in one place against the report, and at least two points of each sweep
+      // land in its cycle. The first SFD comes at the next MAC edge, and the oldest report is
+      // timed from it. The fifth frame has the shortest gap, so that the next group can start
+      // at any MAC edge.
+      foreach (sources[i]) begin
+        int s;
+        real period_ps;
+        longint first_ps;
+        longint phase_ps;
+        int unsigned edges;
+        s = sources[i];
+        period_ps = real'(MAC_PERIOD_PS) * (1.0 + mac_ppm[s] * 1.0e-6);
+        edges = 0;
+        do begin
+          @(posedge mac_clk[s]);
+          first_ps = $time + longint'(period_ps);
+          fifth_ps[s] = $time + longint'(real'(1 + 4 * LINE_RATE_EDGES) * period_ps);
+          edges++;
+          phase_ps = (fifth_ps[s] - CORE_FIRST_EDGE_PS) % CORE_PERIOD_PS;
+        end while ((phase_ps < window_ps || phase_ps >= window_ps + 200) && edges < 64);
+        if (edges >= 64) fail($sformatf("%s, source %0d: no MAC edge in the phase window", what, s));
+        sfd_before[s] = sfd_seen[s].size();
+        dropped_before[s] = m_src[s].capture_miss;
+        unmatched_before[s] = m_src[s].report_miss;
+        records_before[s] = m_src[s].records_made;
+        for (int f = 0; f < 5; f++) begin
+          frame_t frame;
+          longint delay_ps;
+          if (newest) delay_ps = (f == 4) ? lag_ps + offset * CORE_PERIOD_PS / 3 : 600_000;
+          else if (f == 0) delay_ps = fifth_ps[s] - first_ps + lag_ps + offset * CORE_PERIOD_PS / 3;
+          else delay_ps = 600_000;
+          frame = event_frame(s, 4'(2 * ((f + offset) & 1)), delay_ps, (f == 4) ? 8 : LINE_RATE_EDGES);
+          frame.reported = newest ? (f == 4) : (f == 0 || f == 4);
+          if (f == 0) oldest_seq[s] = frame.seq_id;
+          if (f == 4) newest_seq[s] = frame.seq_id;
+          frames_to_send[s].push_back(frame);
+        end
+      end
+      frames_total += 5 * sources.size();
+
+      // Return to the falling core edge, where every register access starts
+      @(negedge clk);
+      pop_while_traffic();
+
+      // Place the swept report against the fifth capture and check the model's outcome
+      leads = "";
+      point_records = 0;
+      point_dropped = 0;
+      point_unmatched = 0;
+      foreach (sources[i]) begin
+        int s;
+        string key;
+        report_taken_t taken;
+        longint capture_cycle;
+        longint lead;
+        bit oldest_pairs;
+        int unsigned dropped;
+        int unsigned unmatched;
+        int unsigned records;
+        int unsigned dropped_expected;
+        int unsigned unmatched_expected;
+        int unsigned records_expected;
+        s = sources[i];
+        key = $sformatf("%0d:%0d", s, newest ? newest_seq[s] : oldest_seq[s]);
+        if (sfd_seen[s].size() != sfd_before[s] + 5 || !reports_taken.exists(key)) begin
+          fail($sformatf("%s, source %0d: %0d SFDs and the swept report %s taken", what, s,
+                         sfd_seen[s].size() - sfd_before[s], reports_taken.exists(key) ? "" : "not"));
+          continue;
+        end
+        if (sfd_seen[s][sfd_before[s] + 4].at_ps > fifth_ps[s] + 2 ||
+            sfd_seen[s][sfd_before[s] + 4].at_ps < fifth_ps[s] - 2)
+          fail($sformatf("%s, source %0d: fifth SFD at %0d ps, planned for %0d ps", what, s,
+                         sfd_seen[s][sfd_before[s] + 4].at_ps, fifth_ps[s]));
+        taken = reports_taken[key];
+        capture_cycle = sfd_seen[s][sfd_before[s] + 4].capture_cycle;
+        lead = taken.cycle - capture_cycle;
+        leads = {leads, $sformatf(" %0d", lead)};
+        if (lead == 0) begin
+          hits_seen[s]++;
+          if (!taken.on_full_list)
+            fail($sformatf("%s, source %0d: capture in the cycle of the report did not find the list full",
+                           what, s));
+        end
+        oldest_pairs = !newest && lead < 0;
+        dropped = m_src[s].capture_miss - dropped_before[s];
+        unmatched = m_src[s].report_miss - unmatched_before[s];
+        records = m_src[s].records_made - records_before[s];
+        paired[s] += oldest_pairs;
+        unmatched_points[s] += unmatched;
+        point_records += records;
+        point_dropped += dropped;
+        point_unmatched += unmatched;
+        records_total += records;
+
+        // Expect the newest paired, the oldest paired only ahead of the capture cycle
+        records_expected = oldest_pairs ? 2 : 1;
+        dropped_expected = oldest_pairs ? 3 : 4;
+        unmatched_expected = (newest || oldest_pairs) ? 0 : 1;
+        if (records != records_expected || dropped != dropped_expected ||
+            unmatched != unmatched_expected)
+          fail($sformatf("%s %0d cycles from the fifth capture, source %0d: model made %0d records, dropped %0d captures and missed %0d reports, expected %0d, %0d and %0d",
+                         what, lead, s, records, dropped, unmatched, records_expected,
+                         dropped_expected, unmatched_expected));
+        if (record_seen.exists($sformatf("%0d:%0d", s, oldest_seq[s])) != oldest_pairs ||
+            !record_seen.exists($sformatf("%0d:%0d", s, newest_seq[s])))
+          fail($sformatf("%s %0d cycles from the fifth capture, source %0d: oldest frame %s, newest %s",
+                         what, lead, s,
+                         record_seen.exists($sformatf("%0d:%0d", s, oldest_seq[s])) ? "read" : "not read",
+                         record_seen.exists($sformatf("%0d:%0d", s, newest_seq[s])) ? "read" : "not read"));
+        reports_taken.delete(key);
+      end
+      note($sformatf("%s at %0d thirds: taken%s cycles from the fifth capture, %0d records, %0d captures dropped, %0d reports without capture",
+                     what, offset, leads, point_records, point_dropped, point_unmatched));
+
+      // Read the miss counters, which the monitor holds against the model
+      foreach (sources[i]) begin
+        logic [31:0] value;
+        apb_read(PR_MISS + 12'(4 * sources[i]), value);
+      end
+    end
+    report_log_on = 0;
+
+    // Check that every source took the report in the cycle of a capture on a full list
+    foreach (sources[i]) begin
+      int s;
+      int unsigned hits;
+      s = sources[i];
+      hits = full_list_reports[s] - hits_before[s];
+      note($sformatf("%s, source %0d: %0d reports taken with a capture on a full list, %0d oldest paired, %0d reports without capture",
+                     what, s, hits, paired[s], unmatched_points[s]));
+      if (hits == 0)
+        fail($sformatf("%s, source %0d: no report taken in the cycle of a capture on a full list",
+                       what, s));
+      if (hits != hits_seen[s])
+        fail($sformatf("%s, source %0d: %0d reports with a capture on a full list, %0d in the fifth capture's cycle",
+                       what, s, hits, hits_seen[s]));
+    end
+  endtask
+
   task automatic t_capture_list_full();
     list_burst_t bursts[$];
     int sources[$];
@@ -449,6 +629,10 @@
                         $sformatf("MISS of source %0d", sources[i]));
     end
     list_watch = 0;
+
+    // Sweep the oldest report, then the newest, around a capture on the full list
+    sweep_full_list(sources, 0, records_total, frames_total);
+    sweep_full_list(sources, 1, records_total, frames_total);
 
     // Check that every record was read, and total the counts
     expect_all_read("capture list full");

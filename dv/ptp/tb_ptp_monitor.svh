@@ -28,6 +28,12 @@
     bit          local_known;
   } sfd_seen_t;
 
+  // Event report accepted, with the model's view of its cycle
+  typedef struct {
+    longint cycle;
+    bit     on_full_list;
+  } report_taken_t;
+
   typedef struct {
     bit          write;
     logic [11:0] addr;
@@ -103,6 +109,9 @@
   logic [3:0]    sync_value[SOURCES];
   int unsigned   flags_seen[SOURCES];
   int unsigned   same_cycle_reports[SOURCES];
+  int unsigned   full_list_reports[SOURCES];
+  bit            report_log_on;
+  report_taken_t reports_taken[string];
   bit            check_time;
   bit            check_ready;
   int unsigned   time_mismatches;
@@ -152,7 +161,9 @@
       sync_value[s] = '0;
       flags_seen[s] = 0;
       same_cycle_reports[s] = 0;
+      full_list_reports[s] = 0;
     end
+    report_log_on = 0;
   endfunction
 
   function automatic void registers_reset();
@@ -619,6 +630,7 @@
     ref_source::report_t model_report;
     longint open_first;
     int made_before;
+    bit full;
 
     // Quiet window after the core reset or a MAC reset
     quiet = (k >= reset_end_cycle && k < reset_end_cycle + QUIET_CYCLES);
@@ -668,6 +680,12 @@
     model_report.seq_id = report.seq_id;
     model_report.cycle = k;
     if (capture_valid && report_valid) same_cycle_reports[s]++;
+
+    // Count a report taken with a capture that finds the list full, before the model runs
+    full = capture_valid && !quiet && !m_src[s].waiting && m_src[s].captures.size() >= CAPTURE_SLOTS;
+    if (full && report_valid) full_list_reports[s]++;
+    if (report_log_on && report_valid && report.is_event)
+      reports_taken[$sformatf("%0d:%0d", s, report.seq_id)] = '{cycle: k, on_full_list: full};
     if (!quiet && !capture_valid && !report_valid && !m_src[s].waiting) return;
     made_before = m_src[s].made.size();
     m_src[s].step(k, quiet, quiet_first, quiet_last, sync_value[s], capture_valid, capture,
