@@ -407,6 +407,8 @@
         longint capture_cycle;
         longint lead;
         bit oldest_pairs;
+        bit oldest_read;
+        bit newest_read;
         int unsigned dropped;
         int unsigned unmatched;
         int unsigned records;
@@ -454,12 +456,12 @@
           fail($sformatf("%s %0d cycles from the fifth capture, source %0d: model made %0d records, dropped %0d captures and missed %0d reports, expected %0d, %0d and %0d",
                          what, lead, s, records, dropped, unmatched, records_expected,
                          dropped_expected, unmatched_expected));
-        if (record_seen.exists($sformatf("%0d:%0d", s, oldest_seq[s])) != oldest_pairs ||
-            !record_seen.exists($sformatf("%0d:%0d", s, newest_seq[s])))
+        oldest_read = record_seen.exists($sformatf("%0d:%0d", s, oldest_seq[s]));
+        newest_read = record_seen.exists($sformatf("%0d:%0d", s, newest_seq[s]));
+        if (oldest_read != oldest_pairs || !newest_read)
           fail($sformatf("%s %0d cycles from the fifth capture, source %0d: oldest frame %s, newest %s",
-                         what, lead, s,
-                         record_seen.exists($sformatf("%0d:%0d", s, oldest_seq[s])) ? "read" : "not read",
-                         record_seen.exists($sformatf("%0d:%0d", s, newest_seq[s])) ? "read" : "not read"));
+                         what, lead, s, oldest_read ? "read" : "not read",
+                         newest_read ? "read" : "not read"));
         reports_taken.delete(key);
       end
       note($sformatf("%s at %0d thirds: taken%s cycles from the fifth capture, %0d records, %0d captures dropped, %0d reports without capture",
